@@ -1,0 +1,236 @@
+Seablite-DPD design description
+===============================
+
+Each of the four transmit chains passes its samples through two stages of
+peak-cancellation CFR and then through an eight-table memory-LUT actuator.
+The datapath has a fixed latency of 148 cycles and never stalls. An
+adaptation engine, shared by the chains, captures the actuator output with
+the observation receiver and writes new tables into the shadow bank of one
+chain at a time. This document gives the arithmetic of every unit exactly,
+with its rounding and saturation, so that a bit-accurate model can be written
+from it. Port timing and registers are in the interface specification.
+
+Notation
+--------
+
+``>>`` is an arithmetic shift right, which rounds towards minus infinity.
+``sat16(v)`` clamps ``v`` to [-32768, 32767]. A complex value ``a`` has parts
+``a.I`` and ``a.Q``. ``|x|^2`` of a sample is ``x.I^2 + x.Q^2``, an unsigned
+31-bit value. Sample index ``P = 3c + l`` names lane ``l`` of input beat
+``c``.
+
+Chain pipeline
+--------------
+
+.. code-block:: text
+
+   s_axis_tx -> input -> CFR stage 1 -> CFR stage 2 -> actuator -> m_dac
+                 1 cycle   68 cycles      68 cycles     11 cycles
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Cycle holding input beat ``c``
+   * - Input register (zeroed when not accepted)
+     - ``c + 1``
+   * - Stage 1 output, stage 2 input
+     - ``c + 69``
+   * - Stage 2 output, actuator input
+     - ``c + 137``
+   * - ``m_dac_data``
+     - ``c + 148``
+
+Both stages have the same structure. A stage searches its own input for
+peaks, and subtracts pulses from a delayed copy of its input.
+
+CFR peak search
+---------------
+
+Qualification
+~~~~~~~~~~~~~
+
+Let ``p(P)`` be ``|x|^2`` of stage input sample ``P`` and ``T`` the stage
+threshold. Sample ``P`` is *qualified* when all of these hold, with window
+``W`` of 1 to 4:
+
+- ``p(P) > T^2``
+- ``p(P) > p(P - k)`` for ``k = 1 .. W``
+- ``p(P) >= p(P + k)`` for ``k = 1 .. W``
+
+Samples before the first beat after reset count as zero.
+
+Allocation and drops
+~~~~~~~~~~~~~~~~~~~~
+
+Block ``j`` holds the six samples ``P = 6j .. 6j + 5`` (input beats ``2j`` and
+``2j + 1``). When the stage is enabled for the block (see the interface
+specification), its qualified sample with the largest ``p`` is *picked*, the
+earliest one on a tie. The pick is given to the lowest-numbered free
+generator of the stage (0 to 5). A generator allocated in block ``j0`` is busy
+for blocks ``j0 + 1`` to ``j0 + 25`` and free again from block ``j0 + 26``, so
+its 128-sample pulse has ended before it is allocated again. A generator is
+never preempted.
+
+Every qualified sample of an enabled block that is not allocated is dropped:
+either a larger sample won the block, or all six generators were busy. Each
+drop adds one to the stage's counter (``CFR_DROP1`` or ``CFR_DROP2``).
+
+Excess by CORDIC
+~~~~~~~~~~~~~~~~
+
+The cancellation amplitude ``alpha`` of a picked sample ``x`` is computed in
+integers as follows, with ``T`` the stage threshold and ``g`` the stage gain
+register.
+
+1. ``X = x.I << 2``, ``Y = x.Q << 2``. If ``X < 0``, set ``X = -X``,
+   ``Y = -Y`` and note a flip.
+2. Vectoring, for ``i = 0 .. 15``: if ``Y >= 0`` then ``d_i = 1``,
+   ``(X, Y) = (X + (Y >> i), Y - (X >> i))``; else ``d_i = 0``,
+   ``(X, Y) = (X - (Y >> i), Y + (X >> i))``. Both right-hand sides use the
+   old ``X`` and ``Y``.
+3. ``KT = (T · 107922 + 2^13) >> 14`` and ``E = max(X - KT, 0)``.
+4. Rotation from ``(X, Y) = (E, 0)``, for ``i = 0 .. 15``: if ``d_i = 1`` then
+   ``(X, Y) = (X - (Y >> i), Y + (X >> i))``, else
+   ``(X, Y) = (X + (Y >> i), Y - (X >> i))``.
+5. If flipped, ``(X, Y) = (-X, -Y)``.
+6. ``alpha.I = (X · g + 2^17) >> 18`` and ``alpha.Q = (Y · g + 2^17) >> 18``.
+
+The vectoring step leaves ``X`` at ``K·|x|·4``, where ``K`` is the CORDIC gain
+(1.64676) and 107922 is ``K·2^16``. Subtracting ``K·T`` before rotating back
+makes the result ``K^2·(|x| - T)`` along the angle of ``x``, without a divide.
+The gain register folds in ``1/K^2``, so ``g = 24167`` (``2^16/K^2``) cancels the
+whole excess and smaller values cancel part of it. Every intermediate fits a
+21-bit signed value and ``alpha`` fits 18 bits.
+
+CFR cancellation
+----------------
+
+Pulse
+~~~~~
+
+Each chain has one 128-tap complex pulse ``h(k)``, ``k = 0 .. 127``, in Q1.15,
+shared by both stages. Software writes it with tap 64 on the peak, normally
+scaled so that ``h(64) = 32767``.
+
+Generators and output
+~~~~~~~~~~~~~~~~~~~~~
+
+A generator allocated to the peak at sample ``P`` with amplitude ``alpha``
+plays ``alpha·h(k)`` onto sample ``P - 64 + k`` for ``k = 0 .. 127``. The
+stage output for sample ``n`` is
+
+``y(n) = sat16((x(n)·2^15 - S(n) + 2^14) >> 15)``, applied to I and Q,
+
+where ``S(n)`` is the exact complex sum over the stage's generators of
+``alpha·h(n - P + 64)`` (``alpha.I·h.I - alpha.Q·h.Q`` for I and
+``alpha.I·h.Q + alpha.Q·h.I`` for Q), and ``x(n)`` is the stage input. With no
+generator playing, ``y(n) = x(n)``.
+
+An isolated peak cancelled with ``g = 24167`` and ``h(64) = 32767`` leaves the
+peak sample within 4 LSB of ``T`` in magnitude.
+
+CFR bound and residual samples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The CFR bound is ``B = T2 + (T2 >> 4)``, about 0.5 dB above the stage 2
+threshold. A sample at the actuator input (the stage 2 output) is a
+*residual sample* when its beat was accepted, stage 2 is enabled for it, and
+``|x|^2 > B^2``. Each residual sample adds one to ``CFR_RESID`` and also one to
+``CFR_DROP2``, because a peak that is still above the bound after stage 2 has
+in effect been dropped. Two overlapping pulses of one stage, or a peak wider
+than the pulse main lobe, can leave such a sample while every peak was
+allocated. Any output sample above the bound is therefore visible in
+``CFR_DROP2``.
+
+Actuator
+--------
+
+Tables
+~~~~~~
+
+Each chain has eight tables ``t = 0 .. 7`` with a data tap ``m_t`` and an
+index tap ``l_t``, both 0 to 3. An entry ``i`` (0 to 63) holds a gain
+``G_i`` and a slope ``D_i``, each complex with 16-bit parts in Q2.14 (1.0 =
+16384). The table generator writes ``D_i = G_(i+1) - G_i``. Each table of each
+lane is a 128 x 64 RAM whose address MSB is the bank.
+
+Index
+~~~~~
+
+For sample ``x(n)`` with ``p = |x(n)|^2`` and index shift ``s``:
+``v = p << s``. If ``v >= 2^30`` then ``i = 63`` and ``f = 1023``, otherwise
+``i = v >> 24`` and ``f = (v >> 14) & 1023``. Entry ``i`` therefore serves
+``|x|^2`` from ``i·2^(-6-s)`` in full-scale units. The shift in force is the
+one seen in the cycle when ``x(n)`` is at the actuator input.
+
+Interpolation and sums
+~~~~~~~~~~~~~~~~~~~~~~
+
+For output sample ``n``, table ``t`` is read at the index ``(i, f)`` of
+``x(n - l_t)``, and its interpolated gain is
+
+``g_t = (G_i·1024 + f·D_i + 512) >> 10``, for I and Q separately.
+
+The gains of the tables that share a data tap are summed and clamped:
+
+``A_m = clamp(sum of g_t over tables with m_t = m, -2^17, 2^17 - 1)``.
+
+Output
+~~~~~~
+
+``z(n) = sat16((sum over m = 0..3 of A_m·x(n - m) + 2^13) >> 14)``,
+
+with exact complex products (``A.I·x.I - A.Q·x.Q`` and ``A.I·x.Q + A.Q·x.I``)
+and the rounding applied to I and Q separately. A sample of an accepted beat
+whose I or Q is clamped by ``sat16`` sets ``ACT_SAT``. A bypassed sample is
+``z(n) = x(n)``. Memory taps reach back across beats, to samples that were
+not accepted and, after a reset, to zeros.
+
+Banks
+~~~~~
+
+Output sample ``n`` reads all eight of its tables from one bank, the active
+bank if it is before the commit point and the other bank if it is at or after
+it. A memory tap does not change the bank of a table read, so every table of
+one sample comes from the same bank.
+
+Identity tables have ``G_i = 16384``, ``D_i = 0`` in table 0 and zero in the
+rest, with ``m_0 = 0``.
+
+Unit interfaces
+---------------
+
+The chain is ``sbd_chain``, with ``sbd_cfr_search`` (both stages and the
+shared CORDIC), ``sbd_cfr_cancel`` (both stages, the delay lines and the pulse
+RAM) and ``sbd_actuator``. ``sbd_regs`` holds the APB slave, the registers and
+counters, and ``sbd_dpd`` is the top. Signals below are per chain.
+
+Search to cancellation
+~~~~~~~~~~~~~~~~~~~~~~
+
+The block whose first beat is at a stage's input in cycle ``t0`` is allocated
+in cycle ``t0 + 36``. That stage's allocation port then carries a valid bit,
+the generator number, the offset of the peak in the block (0 to 5) and
+``alpha`` (18-bit I in the low half, Q in the high half). The cancellation unit
+starts the generator so that tap 0 meets sample ``6j + offset - 64``. The
+search unit also drives the busy flags of the twelve generators, which the
+registers use for the pulse write rule, and the drop increments of each
+block.
+
+Actuator to registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The actuator takes the register values of bypass, shift and taps, the commit
+request (a one-cycle pulse in cycle ``C + 1`` with the point), the table write
+port and ``B^2``. It returns the active bank, the pending flag, a late-commit
+pulse, a saturation pulse and the residual increment (0 to 3) per cycle.
+
+RAM wrappers
+~~~~~~~~~~~~
+
+``sbd_ram_1r1w`` (one write port, one registered read port) and ``sbd_ram_sp``
+(one registered port) hold a behavioural array in simulation. With
+``SBD_ASAP7_MACROS`` defined they map arrays over 4,096 bits to the ASAP7
+fakeregfile and fakeram7 macros, and smaller arrays stay flops. The testbench
+has its own models of the macros for that build.

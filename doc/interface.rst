@@ -1,0 +1,429 @@
+Seablite-DPD interface
+======================
+
+Seablite-DPD has one clock, ``clk`` (327.68 MHz), and one synchronous active-low
+reset, ``rst_n``. Every port below is sampled or driven on the rising edge of
+``clk``. This document gives what is seen at the ports and registers, and is
+complete enough to build a reference model and tests from. The number formats
+and algorithms behind the transmit datapath are in the design description.
+
+Time and naming
+---------------
+
+A free-running 32-bit beat counter counts clock cycles. It is zero in every
+cycle in which ``rst_n`` is low and in the first cycle after reset, and it
+increments by one at every rising edge at which ``rst_n`` is high, wrapping
+modulo 2^32. The value of the counter during a cycle is called the cycle
+number below.
+
+The transmit beat presented on ``s_axis_tx`` in cycle ``c`` is called input
+beat ``c``. Within a beat, lane 0 is the earliest sample. The sample index of
+lane ``l`` of input beat ``c`` is ``3c + l``.
+
+The same beat reaches the actuator input in cycle ``c + 137``. This cycle
+number is the beat's *name*, and points in time for bank swaps are given as a
+name and a lane. Two names are compared modulo 2^32 with a half-range window:
+``a`` is earlier than ``b`` when ``(a - b) mod 2^32`` is at least 2^31.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low, for the whole block
+   * - ``s_axis_tx_tdata``
+     - in
+     - 384
+     - Chain ``k`` in bits ``[96k+95:96k]``
+   * - ``s_axis_tx_tvalid``
+     - in
+     - 4
+     - One bit per chain
+   * - ``s_axis_tx_tready``
+     - out
+     - 4
+     - High in every cycle except reset and the first cycle after it
+   * - ``m_dac_data``
+     - out
+     - 384
+     - Same packing as the input
+   * - ``m_dac_valid``
+     - out
+     - 4
+     - Accepted input beat, 148 cycles later
+   * - ``s_axis_obs_tdata``
+     - in
+     - 96
+     - Observation beat, 14-bit I/Q sign-extended into 16-bit fields
+   * - ``s_axis_obs_tvalid``
+     - in
+     - 1
+     - Observation beat valid
+   * - ``s_axis_obs_tready``
+     - out
+     - 1
+     - Same timing as ``s_axis_tx_tready``
+   * - ``m_obs_sel``
+     - out
+     - 2
+     - Chain routed to the observation receiver
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - Byte address, bits ``[1:0]`` ignored
+   * - ``s_apb_pwdata``, ``s_apb_prdata``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - Write strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_apb_pready``, ``s_apb_pslverr``
+     - out
+     - 1
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt
+
+Sample packing
+~~~~~~~~~~~~~~
+
+A beat is 96 bits. Sample ``j`` (lane ``j``) sits in bits ``[32j+31:32j]``
+with I in the low 16 bits and Q in the high 16 bits, both two's complement.
+Full scale is 1.0 = 32768, so the format is Q1.15. The observation input uses
+the same packing with 14-bit values sign-extended to 16 bits.
+
+Transmit streams
+----------------
+
+The transmit datapath advances on every cycle and never stalls, so every
+chain carries three samples per clock. In each cycle a chain takes input beat
+``c`` as *accepted* when ``s_axis_tx_tvalid`` and ``s_axis_tx_tready`` are both
+high. A beat that is not accepted enters the datapath as three zero samples.
+TDD transmit-off is signalled by holding ``tvalid`` low.
+
+Input beat ``c`` appears on ``m_dac_data`` in cycle ``c + 148``, and
+``m_dac_valid`` in that cycle is high exactly when the beat was accepted. The
+output data of a beat that was not accepted is forced to zero, and so
+``m_dac_data`` is zero in every cycle in which ``m_dac_valid`` is low,
+including reset. Note that only the final output is forced: pulses of the CFR
+and the memory taps of the actuator see the datapath values of such beats,
+which can be non-zero near accepted beats.
+
+Observation stream
+------------------
+
+``s_axis_obs_tready`` follows the timing of ``s_axis_tx_tready``. The feedback
+data is not used by the transmit datapath. ``m_obs_sel`` is zero after reset.
+
+APB
+---
+
+The APB4 slave answers every transfer with zero wait states: ``pready`` is
+high in the access phase of every transfer, except in reset, and a transfer
+whose setup phase is in the first cycle after reset completes normally. Read
+data is taken in the setup phase. A write takes effect at the rising edge
+that ends its access phase. If that access phase is in cycle ``C``, the new
+value is seen by the logic from cycle ``C + 1``. This is called a write at
+``C`` below.
+
+A transfer answers ``pslverr`` and changes nothing when:
+
+- the address is not in the register map (reads return zero),
+- it writes a read-only register,
+- it is a write with ``pstrb`` other than ``4'b1111``,
+- or it breaks an access rule given with the register.
+
+Registers
+---------
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5BD00001
+     - Block identifier and version
+   * - 0x004
+     - ``BEAT_COUNT``
+     - RO
+     - 0
+     - Beat counter in the setup-phase cycle
+   * - 0x008
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Interrupt status, see below
+   * - 0x00C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - ``[15:0]`` enable per status bit
+   * - 0x010
+     - ``TBL_ADDR``
+     - RW
+     - 0
+     - ``[5:0]`` entry, ``[8:6]`` table, ``[13:12]`` chain
+   * - 0x014
+     - ``TBL_GAIN``
+     - RW
+     - 0
+     - ``[15:0]`` gain I, ``[31:16]`` gain Q, held for the next entry write
+   * - 0x018
+     - ``TBL_SLOPE``
+     - RW
+     - 0
+     - ``[15:0]`` slope I, ``[31:16]`` slope Q, a write stores the entry
+   * - 0x020
+     - ``PULSE_ADDR``
+     - RW
+     - 0
+     - ``[6:0]`` tap, ``[13:12]`` chain
+   * - 0x024
+     - ``PULSE_DATA``
+     - RW
+     - none
+     - ``[15:0]`` tap I, ``[31:16]`` tap Q of the addressed tap
+
+Chain registers
+~~~~~~~~~~~~~~~
+
+Chain ``k`` (0 to 3) has its registers at ``0x100 + 0x100·k`` plus the offset
+below. Unused bits read as zero and are ignored on write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CFR_CTRL``
+     - RW
+     - 0
+     - ``[0]`` stage 1 enable, ``[1]`` stage 2 enable, ``[5:4]`` window ``W - 1``
+   * - 0x04
+     - ``CFR_THR1``
+     - RW
+     - 0x7FFF
+     - ``[15:0]`` stage 1 threshold amplitude ``T1``, unsigned Q1.15
+   * - 0x08
+     - ``CFR_THR2``
+     - RW
+     - 0x7FFF
+     - ``[15:0]`` stage 2 threshold amplitude ``T2``
+   * - 0x0C
+     - ``CFR_GAIN1``
+     - RW
+     - 24167
+     - ``[15:0]`` stage 1 gain, unsigned, 24167 is unit cancellation
+   * - 0x10
+     - ``CFR_GAIN2``
+     - RW
+     - 24167
+     - ``[15:0]`` stage 2 gain
+   * - 0x14
+     - ``CFR_DROP1``
+     - RC
+     - 0
+     - Stage 1 dropped peaks, saturating
+   * - 0x18
+     - ``CFR_DROP2``
+     - RC
+     - 0
+     - Stage 2 dropped peaks and residual samples, saturating
+   * - 0x1C
+     - ``CFR_RESID``
+     - RC
+     - 0
+     - Residual samples above the CFR bound, saturating
+   * - 0x20
+     - ``ACT_CTRL``
+     - RW
+     - 0x1
+     - ``[0]`` bypass, ``[6:4]`` index shift ``s``
+   * - 0x24
+     - ``ACT_TAPS``
+     - RW
+     - 0x76543210
+     - Table ``t`` in ``[4t+3:4t]``: data tap ``m_t`` in ``[4t+1:4t]``, index tap ``l_t`` in ``[4t+3:4t+2]``
+   * - 0x28
+     - ``ACT_STATUS``
+     - RO
+     - 0
+     - ``[0]`` active bank, ``[1]`` commit pending, ``[2]`` bank 0 loaded, ``[3]`` bank 1 loaded
+   * - 0x2C
+     - ``COMMIT_BEAT``
+     - RW
+     - 0
+     - Name of the beat of the next commit point
+   * - 0x30
+     - ``COMMIT``
+     - WO
+     - none
+     - ``[1:0]`` lane of the commit point, a write requests the commit
+
+RC counters are cleared by a write of any value. An increment in the same
+cycle as the clearing write is counted after the clear. Every counter stops
+at 2^32 - 1.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. Each status
+bit is set by its event and cleared by writing one to it. An event in the same
+cycle as the clearing write leaves the bit set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bits
+     - Name
+     - Set when, for chain ``k`` in bit ``base + k``
+   * - ``[3:0]``
+     - ``ACT_SAT``
+     - An actuator output sample of an accepted beat saturated
+   * - ``[7:4]``
+     - ``CFR_DROP``
+     - ``CFR_DROP1`` or ``CFR_DROP2`` counted a dropped peak
+   * - ``[11:8]``
+     - ``CFR_RESID``
+     - ``CFR_RESID`` counted a sample
+   * - ``[15:12]``
+     - ``LATE_COMMIT``
+     - A commit point was already earlier than the first beat that could take it
+
+Access rules and timing
+-----------------------
+
+CFR settings
+~~~~~~~~~~~~
+
+Thresholds and gains of a stage are written only while that stage is
+disabled. A write to ``CFR_THR1`` or ``CFR_GAIN1`` while stage 1 is enabled,
+or to ``CFR_THR2`` or ``CFR_GAIN2`` while stage 2 is enabled, answers
+``pslverr``. A ``CFR_CTRL`` write that changes the window answers ``pslverr``
+when either enable bit is set before the write or in the written value.
+Enable bits alone may change at any time.
+
+A stage searches blocks of two input beats, ``2j`` and ``2j + 1``. The enable
+bit of a stage applies to whole blocks. After an enable write at ``C``, the new
+value governs stage 1 for the blocks whose first beat ``c`` is ``C`` or later,
+and stage 2 for the blocks with ``c`` at ``C - 68`` or later. A disabled stage
+allocates nothing and counts no drop, while generators already allocated play
+their pulse to the end. The residual check takes the stage 2 enable of the
+cycle in which the sample's beat is at the actuator input, so an enable write
+at ``C`` applies to beats with ``c`` at ``C - 136`` or later.
+
+Pulse RAM
+~~~~~~~~~
+
+``PULSE_DATA`` reads and writes the tap at ``PULSE_ADDR``, and every access
+to ``PULSE_DATA`` (read or write, accepted or not) then increments the tap
+field, wrapping from 127 to 0 within the chain. A write answers ``pslverr`` and
+stores nothing while either enable bit of the chain is set or while any
+generator of the chain is busy. Reads are always accepted.
+
+A generator is busy from the cycle after its allocation for 51 cycles. Stage 1
+allocates for block ``j`` (input beats ``2j`` and ``2j + 1``) in cycle
+``2j + 37`` and stage 2 in cycle ``2j + 105``, so a generator that stage 1
+allocated for block ``j`` is busy in cycles ``2j + 38`` to ``2j + 88``.
+
+Actuator tables
+~~~~~~~~~~~~~~~
+
+Software reaches only the shadow bank, which is the bank that is not active.
+A ``TBL_SLOPE`` write stores ``{TBL_SLOPE, TBL_GAIN}`` as one 64-bit entry
+(gain in the low 32 bits) into the shadow bank of the addressed table in all
+three lanes of the chain, marks that bank as loaded, and increments
+``TBL_ADDR[8:0]`` (entry, then table, wrapping within the chain). It answers
+``pslverr`` and stores nothing, without incrementing, while the chain has a
+commit pending. Table contents cannot be read back. ``TBL_GAIN`` and
+``TBL_SLOPE`` read back the last value written.
+
+The active bank is named by ``ACT_STATUS[0]``, which is 0 after reset. The
+RAM contents are not reset, so both banks are marked not loaded after reset.
+
+Actuator control
+~~~~~~~~~~~~~~~~
+
+Bypass and the index shift take effect for beats whose name is ``C + 1`` or
+later after a write at ``C``. A bypassed beat leaves the actuator unchanged
+after the same latency, so switching bypass never shifts the stream.
+
+Taps and the index shift are set only in bypass, because the tables of both
+banks were built for them. An ``ACT_TAPS`` write answers ``pslverr`` when
+bypass is 0. An ``ACT_CTRL`` write that changes the index shift answers
+``pslverr`` when bypass is 0 before the write or in the written value. Every
+accepted ``ACT_TAPS`` write and every accepted shift change marks both banks
+not loaded. An ``ACT_CTRL`` write that clears bypass answers ``pslverr`` while
+the active bank is not loaded. Setting bypass is always accepted.
+
+Commit
+~~~~~~
+
+A ``COMMIT`` write at ``C`` requests a bank swap at the point
+``(COMMIT_BEAT, lane)``. Every actuator output sample at or after the point
+reads the other bank, and all earlier samples read the old one, so no sample
+mixes two banks. The first beat that can take the request is the one named
+``C + 1``. If the point is earlier than ``(C + 1, 0)``, the swap takes place at
+``(C + 1, 0)`` instead and ``LATE_COMMIT`` is set.
+
+The commit is pending from cycle ``C + 1`` until the point has passed the
+table read, and ``ACT_STATUS[1]`` reads as clear from cycle ``n + 4``, where
+``n`` is the name of the beat in which the swap took place. ``ACT_STATUS[0]``
+changes in cycle ``n + 1``. A ``COMMIT`` write while a commit of the chain is
+pending, or with lane 3, answers ``pslverr``. A point more than 2^31 beats
+ahead counts as earlier, so it is taken at once as a late commit.
+
+Reset
+-----
+
+While ``rst_n`` is low, every ``tready``, ``m_dac_valid`` and ``pready`` is
+low, ``m_dac_data`` is zero and ``irq`` is low. Registers take the reset values
+above, the beat counter restarts at zero, every generator is free, the
+commit request is dropped and the active bank is 0. Samples in flight are
+lost. After reset the datapath behaves as if every beat before the first
+accepted one had been zero, so no history from before the reset reaches an
+output. RAM contents (tables and pulse) are kept but are not trusted, which is
+why both banks read as not loaded, and so bypass cannot be cleared before a
+table load and commit. After reset every actuator is in bypass, CFR is
+disabled and ``m_obs_sel`` is zero.
