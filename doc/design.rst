@@ -16,7 +16,7 @@ Notation
 ``>>`` is an arithmetic shift right, which rounds towards minus infinity.
 ``sat16(v)`` clamps ``v`` to [-32768, 32767]. A complex value ``a`` has parts
 ``a.I`` and ``a.Q``. ``|x|^2`` of a sample is ``x.I^2 + x.Q^2``, an unsigned
-31-bit value. Sample index ``P = 3c + l`` names lane ``l`` of input beat
+32-bit value (2^31 at most, for I = Q = -32768). Sample index ``P = 3c + l`` names lane ``l`` of input beat
 ``c``.
 
 Chain pipeline
@@ -234,3 +234,44 @@ RAM wrappers
 ``SBD_ASAP7_MACROS`` defined they map arrays over 4,096 bits to the ASAP7
 fakeregfile and fakeram7 macros, and smaller arrays stay flops. The testbench
 has its own models of the macros for that build.
+
+Adaptation engine
+-----------------
+
+The adaptation engine is specified here as far as its rules touch the
+transmit datapath and the registers. Its units (capture and alignment,
+correlation engine, solver, table generator and sequencer) are not built
+yet, so the block today adapts only through tables that software writes and
+commits.
+
+Commit and capture
+~~~~~~~~~~~~~~~~~~
+
+A swap is never placed inside a capture window of the same chain. A commit
+for the chain under capture, whether requested by software or by the table
+generator, is held until the capture window has passed the actuator output,
+and a capture starts only after any pending swap of its chain has passed.
+Commits of other chains proceed. A held commit is still pending, so table
+writes to that chain stay refused until it has taken place.
+
+Verify against the actuator input
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The verify step must judge the tables, not the coefficients. An error
+computed from the coefficients alone, ``e = u(y)^T c - z``, stays small when
+the new tables are wrong (for example when the gain limit clamps one of two
+tables on a data tap), because ``c`` still maps the feedback back onto ``z``.
+The verify capture therefore records the latency-matched actuator input
+``x`` beside the feedback, once before the commit and once after it, and
+compares the normalised errors ``E = sum |y' - x|^2`` and ``Z = sum |x|^2`` of
+the aligned feedback ``y'``. The commit is rolled back when
+``E_new·Z_old > E_old·Z_new·(1 + margin)``.
+
+Table and tap ownership
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Initialise, shadow-table writes, coefficient writes, tap writes and shift
+changes are refused for a chain while an iteration owns it. Taps and the
+index shift change only in bypass, and bypass is cleared only when the
+active bank was loaded after the last tap or shift change, so a rollback
+always returns to tables built for the taps in force.

@@ -298,7 +298,7 @@ below. Unused bits read as zero and are ignored on write.
      - ``COMMIT``
      - WO
      - none
-     - ``[1:0]`` lane of the commit point, a write requests the commit
+     - ``[1:0]`` lane of the commit point, a write requests the commit, reads return zero
 
 RC counters are cleared by a write of any value. An increment in the same
 cycle as the clearing write is counted after the clear. Every counter stops
@@ -331,6 +331,27 @@ cycle as the clearing write leaves the bit set.
      - ``LATE_COMMIT``
      - A commit point was already earlier than the first beat that could take it
 
+Event timing
+~~~~~~~~~~~~
+
+A counter increment and the status bit of the same event are visible from
+the cycle given below, and ``irq`` follows the status bits in the same
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Visible from cycle
+   * - Drops of stage 1 block ``j``
+     - ``2j + 38``
+   * - Drops of stage 2 block ``j``
+     - ``2j + 106``
+   * - Residual samples and saturation of input beat ``c``
+     - ``c + 149``, one cycle after the beat is on ``m_dac_data``
+   * - Late commit written at ``C``
+     - ``C + 2``
+
 Access rules and timing
 -----------------------
 
@@ -342,7 +363,10 @@ disabled. A write to ``CFR_THR1`` or ``CFR_GAIN1`` while stage 1 is enabled,
 or to ``CFR_THR2`` or ``CFR_GAIN2`` while stage 2 is enabled, answers
 ``pslverr``. A ``CFR_CTRL`` write that changes the window answers ``pslverr``
 when either enable bit is set before the write or in the written value.
-Enable bits alone may change at any time.
+Enable bits alone may change at any time. Blocks already in the search
+still use the threshold and gain for up to 40 cycles after a stage is
+disabled, so software must wait that long before it writes them, or the
+result of those blocks is not defined.
 
 A stage searches blocks of two input beats, ``2j`` and ``2j + 1``. The enable
 bit of a stage applies to whole blocks. After an enable write at ``C``, the new

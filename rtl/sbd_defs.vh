@@ -26,7 +26,7 @@
 `define SBD_CFR_PEAK_TAP    64
 `define SBD_CFR_GEN_BLOCKS  26
 `define SBD_CFR_ALLOC_LAT   36
-`define SBD_CFR_POW_W       31
+`define SBD_CFR_POW_W       32
 `define SBD_CORDIC_ITER     16
 `define SBD_CORDIC_GUARD    2
 `define SBD_CORDIC_W        21

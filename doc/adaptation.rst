@@ -1,0 +1,281 @@
+Seablite-DPD adaptation engine
+==============================
+
+One adaptation engine serves the four chains in turn. For the selected chain
+it captures the actuator output ``z`` together with the observation receiver
+output ``y``, aligns ``y`` to ``z``, forms the least-squares normal equations
+of the postdistorter with exact accumulators, solves them in 18-bit block
+floating point, damps the update, writes the tables of the new coefficients
+into the shadow bank and commits them. A verify capture before and after the
+commit decides whether the new tables stay or are rolled back.
+
+This document specifies the engine exactly where a test compares bits
+(capture buffers, accumulators, table contents) and by tolerance where it
+does not (alignment estimates, the solver). The engine is being built, and
+the README lists which parts run today.
+
+Iteration
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - What happens
+     - Budget (cycles)
+   * - select
+     - ``m_obs_sel`` names the chain, then the engine waits ``SETTLE`` cycles
+     - 512
+   * - capture
+     - 2,731 beats of ``z`` and ``y`` written in the same cycles
+     - 2,731
+   * - align
+     - integer delay, fraction, gain and DC
+     - 15,000
+   * - correlate
+     - Gram pass over the 7,680-sample window, 22 cycles a sample
+     - 169,000
+   * - solve
+     - conversion to block floating point, loading, Cholesky, substitutions
+     - 7,000
+   * - refine
+     - preconditioned conjugate gradient with exact products
+     - 17,000
+   * - generate
+     - 8 tables x 65 points, clamp, shadow write
+     - 2,000
+   * - verify before
+     - capture of ``x`` and ``y``, gain and DC, error over 2,048 samples
+     - 11,000
+   * - commit
+     - swap at beat counter plus ``COMMIT_LEAD``
+     - 256
+   * - verify after
+     - as verify before, on the new tables
+     - 11,000
+   * - decide
+     - keep, or swap back and restore the previous coefficients
+     - 300
+   * - total
+     - target 250,000
+     - about 235,000
+
+Capture
+-------
+
+Buffers
+~~~~~~~
+
+The ``z`` buffer holds 2,731 words of 96 bits (one actuator output beat of the
+chain, packed as on ``m_dac_data``) and the ``y`` buffer 2,731 words of 84 bits
+(one observation beat, three samples of 14-bit I and Q, lane 0 in the low 28
+bits, I below Q). Word ``w`` of both buffers is written in the same cycle, so
+sample ``3w + l`` of ``z`` and of ``y`` left the block and arrived at it in the
+same cycle. In verify mode the ``z`` buffer holds the actuator input ``x`` of
+the same beats instead (the beat that reaches ``m_dac_data`` in that cycle,
+before the actuator), so ``x`` and ``z`` share a time base.
+
+Discard rules
+~~~~~~~~~~~~~
+
+A capture is discarded, and the counter of its first reason incremented, when:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Rule
+   * - TDD
+     - a captured beat of the chain had ``m_dac_valid`` low
+   * - observation
+     - ``s_axis_obs_tvalid`` was low in a capture cycle
+   * - clipping
+     - more than ``CLIP_MAX`` feedback samples have I or Q at -8192 or 8191
+   * - low power
+     - ``(sum of |z|^2 over the 8,193 samples) >> 13`` is below ``LOW_POWER``
+
+A discarded capture is retried after ``HOLDOFF`` cycles, at most ``RETRIES``
+times in all, after which the chain is marked skipped for this round.
+
+Alignment
+---------
+
+Integer delay
+~~~~~~~~~~~~~
+
+Envelopes are rounded to 16 bits: ``ez(n) = (|z(n)|^2 + 2^14) >> 15`` and
+``ey(n) = (|y(n)|^2 + 2^11) >> 12``, both saturated to 65,535. The
+cross-correlation
+
+``R(d) = sum over n = 0..2047 of ez(n)·ey(n + d)``, for ``d = -1 .. 257``,
+
+is computed exactly (``ey(-1)`` counts as zero). The peak ``d*`` is the lag of
+the largest ``R``, the smallest lag on a tie. Alignment fails when ``d*`` is
+-1 or 257, or when ``16·259·R(d*) < ALIGN_RATIO·sum of R(d)`` over all lags.
+
+Fraction
+~~~~~~~~
+
+With ``r0 = R(d* - 1)``, ``r1 = R(d*)`` and ``r2 = R(d* + 1)``, the parabola
+vertex is ``delta = (r0 - r2) / (2·(r0 - 2·r1 + r2))``, computed as a 16-bit
+fraction ``q = min(floor(|r0 - r2|·2^15 / |r0 - 2·r1 + r2|), 2^15)`` with the
+sign of ``(r0 - r2)·(r0 - 2·r1 + r2)`` and ``q = 0`` when the denominator is
+zero. The delay is ``D = d* + delta``, split into ``D_int`` (0 to 255) and
+``mu = D - D_int`` in [0, 1) as a 16-bit fraction. A ``D_int`` outside 0 to
+255 fails the alignment.
+
+Farrow interpolator
+~~~~~~~~~~~~~~~~~~~
+
+``y'(n)`` estimates ``y(n + D)`` by four-tap cubic Lagrange interpolation over
+``y(n + D_int + k)``, ``k = -1 .. 2``. The coefficients are computed once per
+capture from ``mu`` (``t = mu / 2^16``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap ``k``
+     - Coefficient
+   * - -1
+     - ``-t(t - 1)(t - 2)/6``
+   * - 0
+     - ``(t + 1)(t - 1)(t - 2)/2``
+   * - 1
+     - ``-(t + 1)t(t - 2)/2``
+   * - 2
+     - ``(t + 1)t(t - 1)/6``
+
+Each coefficient is held as an 18-bit value in Q2.16 and is readable. The
+interpolated sample keeps two fractional bits of the feedback counts,
+``y'(n) = (sum of h_k·y(n + D_int + k) + 2^13) >> 14`` per part, as an 18-bit
+value.
+
+Gain and DC
+~~~~~~~~~~~
+
+``G`` and ``d`` minimise ``sum |y'(n) - G·z(n) - d|^2`` over the 4,096 samples
+``n = 8 .. 4103``, from the exact sums of ``z``, ``y'``, ``|z|^2`` and
+``conj(z)·y'``. ``G`` is held with 18-bit parts in Q2.16, in units of ``y'``
+counts per ``z`` count, and ``d`` with 18-bit parts in ``y'`` counts. The
+reader needs ``1/G``, which is held as ``W`` with 18-bit parts and a shift
+``S``, so that ``W·2^-S`` estimates ``1/G``, with ``S`` chosen so the
+larger part of ``W`` lies in [2^15, 2^16). The three values are computed
+with the shared divider and are checked against a float64 fit of the same
+samples (relative error below 2^-12).
+
+Aligned reader
+~~~~~~~~~~~~~~
+
+The reader streams ``(z(n), ỹ(n))`` pairs under valid/ready, where
+
+``ỹ(n) = clamp18(((y'(n) - d)·W + 2^(S-1)) >> S)``
+
+with an exact complex product and the rounding applied per part. ``ỹ`` is
+then in ``z`` counts (Q2.15, full scale 1.0 = 32,768). Given the values of
+``D_int``, the Farrow coefficients, ``d``, ``W`` and ``S`` read back from the
+block, the reader output is exact.
+
+Correlation engine
+------------------
+
+Basis
+~~~~~
+
+For each table ``t`` with taps ``(m_t, l_t)`` the basis has three columns
+``u_(t,p)(n) = ỹ(n - m_t)·a(n - l_t)^p``. The lowest-numbered table on each
+data tap uses ``p = 0, 1, 2`` and every other table on that tap uses
+``p = 1, 2, 3``. A table whose ``(m, l)`` pair repeats that of a
+lower-numbered table is masked. Column ``3t + j`` holds the ``j``-th order of
+table ``t``.
+
+Magnitudes and products are integers in Q2.15:
+
+- ``a(n) = min(isqrt(ỹ.I^2 + ỹ.Q^2), 2^17 - 1)`` (floor square root)
+- ``a2 = min((a·a + 2^14) >> 15, 2^17 - 1)``, ``a3 = min((a2·a + 2^14) >> 15, 2^17 - 1)``
+- ``u = clamp18((ỹ·a^p + 2^14) >> 15)`` per part, with ``a^p`` one of 1,
+  ``a``, ``a2``, ``a3`` (``p = 0`` gives ``ỹ`` itself)
+
+Sums
+~~~~
+
+Over the window ``W`` of the 7,680 samples ``n = 8 .. 7687``:
+
+- ``e(n) = clamp18((sum over j of u_j(n)·c_j - z(n)·2^14 + 2^13) >> 14)``,
+  with the current coefficients ``c`` (18-bit Q4.14 parts)
+- ``A_ij = sum over W of conj(u_i(n))·u_j(n)`` for ``i <= j`` (300 entries)
+- ``b_i = sum over W of conj(u_i(n))·e(n)``
+- ``Ee = sum over W of |e(n)|^2`` and ``Ez = sum over W of |z(n)|^2``
+
+Every sum is exact. Real and imaginary parts are 50-bit two's complement, so
+no lane order can change a bit. For a masked table the three rows and
+columns of ``A`` are zero except the diagonal, which is ``7680·2^30``, and
+its ``b`` entries are zero.
+
+Solver
+------
+
+The solver scales ``A`` symmetrically by powers of two so that every
+diagonal entry has the same exponent, rounds the result to 18-bit mantissas,
+adds ``LOADING`` mantissa steps of the largest diagonal entry to the
+diagonal, and factors it as ``L·L^H`` with one complex MAC and one pipelined
+reciprocal square root. A pivot that is not positive aborts the iteration
+with ``PIVOT_FAIL`` and leaves tables and coefficients untouched. Forward and
+back substitution give the first solution ``x0`` of ``A·dc = b``.
+Refinement runs preconditioned conjugate gradient on the exact system, with
+``r = b - A·dc`` and ``A·p`` computed exactly by the correlation engine from
+the unscaled accumulators, for ``REFINE_STEPS`` steps or until the residual
+norm falls below ``REFINE_THRESHOLD``. The unrefined error
+``|x0 - x_final| / |x_final|`` is reported.
+
+The pending coefficients are ``c_pending = c - (MU / 2^15)·dc``, rounded to
+Q4.14 and saturated. They become current only when their swap is requested,
+and the previous current vector is kept for rollback. A stop before the
+commit discards them.
+
+Accuracy: the first solve agrees with a float64 solution of the same loaded
+system to within 2^-10 relative norm error for condition numbers up to 1e4,
+and the refined solution with the unloaded float64 solution to -60 dB for
+condition numbers up to 1e6.
+
+Table generator
+---------------
+
+For chain shift ``s`` the index points are ``u_i = i·2^(-6-s)`` of full-scale
+power, ``i = 0 .. 64``, and their amplitudes come from a constant ROM:
+
+- ``R64[i] = round(sqrt(i/64)·2^15)`` and ``R128[i] = round(sqrt(i/128)·2^15)``
+- ``a_i = R64[i] >> (s/2)`` for even ``s``, ``a_i = R128[i] >> ((s-1)/2)`` for odd ``s``
+
+With ``a2 = (a·a + 2^14) >> 15`` and ``a3 = (a2·a + 2^14) >> 15``, table
+``t`` gets ``G_i = (S + 2^14) >> 15`` per part, where ``S`` is the exact sum in
+Q29 of the table's terms: ``c_0·2^15``, ``c_1·a``, ``c_2·a2`` and ``c_3·a3``, of
+which a table has orders 0 to 2 or 1 to 3 by the basis rule. When ``|G_i|^2 > GAIN_LIMIT^2`` the value is scaled
+back onto the limit with a reciprocal square root, and the result must have
+``|G_i| <= GAIN_LIMIT`` and lie within 2 LSB of ``GAIN_LIMIT·G/|G|``. Entries
+``i = 0 .. 63`` are written as ``(G_i, G_(i+1) - G_i)`` into the shadow bank
+of all three lanes. A masked table is written with zeros.
+
+Commit, verify and decide
+-------------------------
+
+The swap is requested at the beat counter plus ``COMMIT_LEAD`` (at most 256)
+under the capture hold rule of the design description. The verify captures
+store ``x`` and ``y`` for 2,048 samples each, align them with the integer
+delay and fraction of the main capture, fit gain and DC, and form
+``E = sum |ỹ(n) - x(n)|^2`` and ``X = sum |x(n)|^2``. With ``E_old, X_old``
+from the capture before the commit and ``E_new, X_new`` after it, the unit
+rolls back when ``E_new·X_old > E_old·X_new·(1 + VERIFY_MARGIN / 2^16)``:
+it swaps back at a new point and restores the previous coefficients. A
+verify capture that is still discarded after its last try rolls back too.
+
+Sequencer
+---------
+
+The sequencer runs the steps above for each enabled chain in round-robin
+order. Its modes are idle, a single iteration on one chain, and continuous.
+Initialise writes the tables of the current coefficients into the shadow
+bank, swaps, then writes the new shadow bank, so both banks end equal and
+the active bank is never written. A stop request takes effect at the next
+step boundary. A stop before the commit discards the pending coefficients,
+and a stop after the commit rolls the iteration back. A change of mask or
+mode applies from the next chain selection.

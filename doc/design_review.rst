@@ -1,0 +1,102 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and
+reported faults they could show. A second reading of the plan later added
+the last four rows. Each row gives the failing case, its severity, the fix
+now in the specification, and the test or run that covers it. Test names are
+the case names of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Eight tables on four data taps give two equal order-0 columns, so the
+       Gram matrix is singular and the sign of a rounding leftover decides
+       between an abort and a huge update.
+     - Hang or target missed
+     - The lowest table on a data tap uses orders 0 to 2 and the others 1 to
+       3. A repeated ``(m, l)`` pair is masked. Model, basis and table
+       generator share the rule.
+     - Not built yet (correlation engine and solver).
+   * - At condition number 1e6 an 18-bit factor shrinks the error of plain
+       refinement by only 0.74 to 0.87 a step, so about 50 solves would be
+       needed.
+     - Target missed
+     - Conjugate gradient on the exact system, preconditioned by the narrow
+       factor, with exact residuals and products from the correlation engine.
+     - Not built yet (solver accuracy sweep).
+   * - Table index points ignored the index shift, so with shift 1 entry 32
+       was evaluated at 0.5 instead of 0.25.
+     - Data corruption
+     - Index points follow the shift, ``u_i = i·2^(-6-s)``, from a ROM of
+       ``sqrt(i/64)`` and ``sqrt(i/128)``.
+     - Not built yet (table generator). The actuator side of the rule is in
+       ``shift_sweep``.
+   * - The CORDIC gain was not compensated, so a peak at 1.2T was cancelled
+       eightfold.
+     - Targets missed
+     - ``K·T`` is subtracted after vectoring and ``1/K^2`` is folded into the
+       stage gain.
+     - ``isolated_peak``, every CFR case bit-exact.
+   * - Initialise wrote the active bank under traffic, so about 1,500 samples
+       mixed old and new tables.
+     - Data corruption
+     - Software and the engine write only the shadow bank, and swaps happen
+       at a named point.
+     - ``table_write_traffic`` and the bank checker. Initialise itself is not
+       built yet.
+   * - A stop during generate left the current coefficients ahead of the
+       tables, so a later rollback restored a vector that never ran.
+     - Data corruption
+     - The damped update goes to a pending vector that becomes current only
+       when its swap is requested.
+     - Not built yet (sequencer).
+   * - Two overlapping stage 2 pulses can leave a sample 0.9 dB above the
+       threshold with nothing counted.
+     - Invariant untestable
+     - The CFR bound is stated and every residual sample above it is
+       counted, in ``CFR_RESID`` and in ``CFR_DROP2``.
+     - ``two_peak_overlap``, ``peak_overload`` and the testbench bound check.
+   * - ``U^H e`` was formed one sample later than the Gram window.
+     - Bit-exactness lost
+     - The error pipeline is primed one sample early.
+     - Not built yet (accumulator test).
+   * - The coefficient store was one 6,912-bit array, which the flow refuses.
+     - Flow failure
+     - One 1,728-bit array per chain.
+     - Not built yet (``make synth`` of the full block).
+   * - The CFR main path was estimated at 45 beats but needs about 52.
+     - Memory sizing
+     - The stage latency is fixed at 68 cycles with 64-beat delay lines.
+     - ``window_sweep`` with peaks in every lane position.
+   * - Verify compared ``u(y)^T c`` with ``z``, so wrong tables built from good
+       coefficients were kept.
+     - Data corruption
+     - Verify captures the actuator input ``x`` before and after the commit
+       and compares ``sum |y' - x|^2`` against it.
+     - Not built yet (verify).
+   * - Taps or the index shift changed during an iteration, so the tables of
+       both banks no longer matched the indices.
+     - Data corruption
+     - Taps and shift change only in bypass, mark both banks not loaded, and
+       bypass stays on until a loaded bank is active.
+     - ``bypass_rules``.
+   * - Two allocated, overlapping peaks could leave the output above the bound
+       while both dropped-peak counters read zero.
+     - Invariant untestable
+     - A residual sample above the bound also counts in ``CFR_DROP2``, and
+       the check uses the dropped-peak counters.
+     - ``two_peak_overlap`` and the testbench bound check.
+   * - Tables written by software could never become active, because only
+       the shadow bank is writable and nothing swapped it in.
+     - Feature missing
+     - ``COMMIT`` swaps at a named point, and bypass cannot be cleared before
+       a loaded bank is active.
+     - ``bank_swap_lanes``, ``bypass_rules``. The hold of a commit during a
+       capture is not built yet.
