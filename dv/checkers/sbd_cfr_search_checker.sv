@@ -1,0 +1,98 @@
+`include "sbd_defs.vh"
+
+// Allocation rules of sbd_cfr_search, per stage
+module sbd_cfr_search_checker (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       block_first,
+    input logic [                1:0] enable,
+    input logic                       alloc1_valid,
+    input logic [                2:0] alloc1_gen,
+    input logic [                2:0] alloc1_offset,
+    input logic                       alloc2_valid,
+    input logic [                2:0] alloc2_gen,
+    input logic [                2:0] alloc2_offset,
+    input logic [2*`SBD_CFR_GENS-1:0] gen_busy,
+    input logic [                1:0] drop1_inc,
+    input logic [                1:0] drop2_inc
+);
+
+  localparam int STAGES = 2;
+  localparam int GENS = `SBD_CFR_GENS;
+  localparam int BLOCK_SAMPLES = 2 * `SBD_LANES;
+  localparam int ALLOC_LAT = `SBD_CFR_ALLOC_LAT;
+  localparam int BUSY_CYCLES = 2 * `SBD_CFR_GEN_BLOCKS - 1;
+  localparam int AGE_MAX = 255;
+  localparam logic [2:0] OFFSET_END = 3'(BLOCK_SAMPLES);
+  localparam logic [2:0] GEN_END = 3'(GENS);
+
+  logic [STAGES-1:0] alloc_valid;
+  logic [2:0] alloc_gen[STAGES];
+  logic [2:0] alloc_offset[STAGES];
+  logic [1:0] drop_inc[STAGES];
+
+  assign alloc_valid = {alloc2_valid, alloc1_valid};
+  assign alloc_gen[0] = alloc1_gen;
+  assign alloc_gen[1] = alloc2_gen;
+  assign alloc_offset[0] = alloc1_offset;
+  assign alloc_offset[1] = alloc2_offset;
+  assign drop_inc[0] = drop1_inc;
+  assign drop_inc[1] = drop2_inc;
+
+  // Enable of the block whose first beat was at the stage input ALLOC_LAT
+  // cycles ago, cleared by reset
+  logic [ALLOC_LAT-1:0] block_enabled[STAGES];
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_history
+    always_ff @(posedge clk) begin
+      if (!rst_n) block_enabled[s] <= '0;
+      else block_enabled[s] <= {block_enabled[s][ALLOC_LAT-2:0], block_first & enable[s]};
+    end
+  end
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    // Cycles since each generator was last allocated
+    int unsigned gen_age[GENS];
+
+    for (genvar g = 0; g < GENS; g++) begin : g_gen
+      wire hit = alloc_valid[s] && alloc_gen[s] == g;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) gen_age[g] <= AGE_MAX;
+        else if (hit) gen_age[g] <= 1;
+        else if (gen_age[g] < AGE_MAX) gen_age[g] <= gen_age[g] + 1;
+      end
+
+      // One peak per generator at a time, and busy for exactly its pulse
+      a_one_peak :
+      assert property (@(posedge clk) disable iff (!rst_n) hit |-> gen_age[g] > BUSY_CYCLES);
+
+      a_busy_time :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          gen_busy[s*GENS+g] == (gen_age[g] <= BUSY_CYCLES));
+    end
+
+    // Allocations come in the first-beat phase, so one per block at most
+    a_block_phase :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[s] |-> block_first);
+
+    a_one_per_block :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[s] |=> !alloc_valid[s]);
+
+    a_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[s] |-> alloc_offset[s] < OFFSET_END && alloc_gen[s] < GEN_END);
+
+    a_not_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[s] |-> !gen_busy[s*GENS+int'(alloc_gen[s])]);
+
+    // Allocations and drops only for blocks that were enabled at their first beat
+    a_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[s] || drop_inc[s] != 0 |-> block_enabled[s][ALLOC_LAT-1]);
+  end
+
+endmodule
+
+bind sbd_cfr_search sbd_cfr_search_checker u_sbd_cfr_search_checker (.*);
