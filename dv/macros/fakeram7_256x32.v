@@ -1,0 +1,24 @@
+// Simulation model of the ASAP7 fakeram7_256x32 macro
+// ce_in and we_in are active high. The read is registered and read-first, so
+// a write returns the old word, and the output holds while ce_in is low.
+module fakeram7_256x32 (
+    input  wire        clk,
+    output reg  [31:0] rd_out,
+    input  wire        we_in,
+    input  wire        ce_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [31:0] wd_in
+);
+
+  reg [31:0] mem[0:255];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      rd_out <= mem[addr_in];
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,30 @@
+// Simulation model of the ASAP7 fakeregfile_128x64 macro
+// All enables are active high, and a wmask_in bit of 1 lets its data bit be
+// written. The read is registered on rclk and holds while ren_in is low.
+module fakeregfile_128x64 (
+    input  wire        rclk,
+    input  wire        wclk,
+    output reg  [63:0] rdata_out,
+    input  wire        wen_in,
+    input  wire        ren_in,
+    input  wire [ 6:0] raddr_in,
+    input  wire [ 6:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in
+);
+
+  reg [63:0] mem[0:127];
+
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    end
+  end
+
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule
