@@ -1,0 +1,340 @@
+"""Reference model of the Seablite-DPD adaptation engine.
+
+Complex integers are held in complex128 arrays with integer parts, which is
+exact for every value the engine forms (all below 2^53).
+"""
+
+import math
+from fractions import Fraction
+
+import numpy as np
+import scipy.linalg
+
+TABLES = 8
+COLUMNS = 24
+POINTS = 65
+
+WINDOW = slice(8, 7688)
+FIT_WINDOW = slice(8, 4104)
+XCORR_SAMPLES = 2048
+LAG_MIN = -1
+LAG_MAX = 257
+MAX17 = (1 << 17) - 1
+ACC_LIMIT = 1 << 49
+
+
+def clamp18(v):
+    return np.clip(v, -(1 << 17), MAX17)
+
+
+def parts(x):
+    """Integer real and imaginary parts of a complex integer array."""
+    x = np.asarray(x)
+    re = np.real(x)
+    im = np.imag(x) if np.iscomplexobj(x) else np.zeros_like(re)
+    if np.any(re != np.round(re)) or np.any(im != np.round(im)):
+        raise ValueError("complex integer values expected")
+    return np.round(re).astype(np.int64), np.round(im).astype(np.int64)
+
+
+def cplx(re, im):
+    return np.asarray(re, np.float64) + 1j * np.asarray(im, np.float64)
+
+
+# Taps and the order rule
+
+def tap_pairs(taps):
+    """Data tap m_t and index tap l_t of every table of an ACT_TAPS word."""
+    fields = [(taps >> (4 * t)) & 0xF for t in range(TABLES)]
+    return [(f & 3, f >> 2) for f in fields]
+
+
+def order_rule(taps):
+    """Orders ([0, 1, 2] or [1, 2, 3]) and masked flag of every table of an ACT_TAPS word."""
+    pairs = tap_pairs(taps)
+    rule = []
+    for t, (m, l) in enumerate(pairs):
+        first = all(pairs[k][0] != m for k in range(t))
+        masked = (m, l) in pairs[:t]
+        rule.append(([0, 1, 2] if first else [1, 2, 3], masked))
+    return rule
+
+
+def masked_columns(taps):
+    """Boolean (24,) flag of the columns of masked tables."""
+    return np.repeat([masked for _, masked in order_rule(taps)], 3)
+
+
+# Table generator
+
+def _sqrt_rom(den):
+    # round(sqrt(i / den) * 2^15) = (isqrt(4 N) + 1) >> 1 with N = i * 2^30 / den
+    return np.array([(math.isqrt(4 * i * (1 << 30) // den) + 1) >> 1
+                     for i in range(POINTS)], np.int64)
+
+
+R64 = _sqrt_rom(64)
+R128 = _sqrt_rom(128)
+
+
+def index_amplitudes(shift):
+    """Amplitudes a_i of the 65 table points for index shift s."""
+    if shift % 2 == 0:
+        return R64 >> (shift // 2)
+    return R128 >> ((shift - 1) // 2)
+
+
+def tablegen(coef, taps, shift, gain_limit):
+    """Points G (8, 65) before the clamp, the clamp mask and the written gain and slope (8, 64)."""
+    cI, cQ = parts(coef)
+    a = index_amplitudes(shift)
+    a2 = (a * a + (1 << 14)) >> 15
+    a3 = (a2 * a + (1 << 14)) >> 15
+    weight = np.stack([np.full(POINTS, 1 << 15, np.int64), a, a2, a3])
+
+    G = np.zeros((TABLES, POINTS), complex)
+    clamp = np.zeros((TABLES, POINTS), bool)
+    gain = np.zeros((TABLES, POINTS), complex)
+    limit2 = int(gain_limit) ** 2
+    for t, (orders, masked) in enumerate(order_rule(taps)):
+        if masked:
+            continue
+        w = weight[orders]
+        GI = (cI[3 * t:3 * t + 3] @ w + (1 << 14)) >> 15
+        GQ = (cQ[3 * t:3 * t + 3] @ w + (1 << 14)) >> 15
+        G[t] = cplx(GI, GQ)
+        big = GI * GI + GQ * GQ > limit2
+
+        # clamped points in float, L G / |G| rounded to nearest
+        mag = np.where(big, np.hypot(GI, GQ), 1.0)
+        clamp[t] = big
+        gain[t] = cplx(np.where(big, np.floor(gain_limit * GI / mag + 0.5), GI),
+                       np.where(big, np.floor(gain_limit * GQ / mag + 0.5), GQ))
+
+    return G, clamp, gain[:, :64], gain[:, 1:] - gain[:, :64]
+
+
+# Alignment
+
+def envelopes(z, y):
+    """16-bit envelopes ez of the actuator output and ey of the feedback."""
+    zI, zQ = parts(z)
+    yI, yQ = parts(y)
+    ez = np.minimum((zI * zI + zQ * zQ + (1 << 14)) >> 15, 65535)
+    ey = np.minimum((yI * yI + yQ * yQ + (1 << 11)) >> 12, 65535)
+    return ez, ey
+
+
+def xcorr(ez, ey):
+    """Exact R(d) for lags d = -1 .. 257 (index d + 1)."""
+    ez = np.asarray(ez, np.int64)[:XCORR_SAMPLES]
+    ey = np.asarray(ey, np.int64)
+    if len(ez) < XCORR_SAMPLES or len(ey) < XCORR_SAMPLES + LAG_MAX:
+        raise ValueError("capture too short for the correlation")
+    pad = np.concatenate([[0], ey])
+    return np.array([int(ez @ pad[d + 1:d + 1 + XCORR_SAMPLES])
+                     for d in range(LAG_MIN, LAG_MAX + 1)], np.int64)
+
+
+def peak_and_fraction(R, ratio):
+    """Peak lag d*, signed fraction q (2^-16 units), D_int, mu and the fail flag."""
+    R = [int(r) for r in R]
+    k = max(range(len(R)), key=lambda i: (R[i], -i))
+    d = k + LAG_MIN
+    fail = 16 * 259 * R[k] < ratio * sum(R)
+    if d in (LAG_MIN, LAG_MAX):
+        return d, 0, d, 0, True
+
+    r0, r1, r2 = R[k - 1], R[k], R[k + 1]
+    num, den = r0 - r2, r0 - 2 * r1 + r2
+    q = 0 if den == 0 else min(abs(num) * (1 << 15) // abs(den), 1 << 15)
+    if num * den < 0:
+        q = -q
+
+    delay = (d << 16) + q
+    d_int, mu = delay >> 16, delay & 0xFFFF
+    fail = fail or not 0 <= d_int <= 255
+    return d, q, d_int, mu, fail
+
+
+def farrow_coefs(mu):
+    """Farrow taps k = -1 .. 2 for fraction mu, in float and rounded to Q2.16."""
+    t = Fraction(int(mu), 1 << 16)
+    h = [-t * (t - 1) * (t - 2) / 6, (t + 1) * (t - 1) * (t - 2) / 2,
+         -(t + 1) * t * (t - 2) / 2, (t + 1) * t * (t - 1) / 6]
+    rounded = [math.floor(v * (1 << 16) + Fraction(1, 2)) for v in h]
+    return np.array([float(v) for v in h]), np.array(rounded, np.int64)
+
+
+def farrow(y, d_int, h):
+    """Interpolated feedback y'(n) for every n of y, counting y as zero outside the capture."""
+    yI, yQ = parts(y)
+    h = np.asarray(h, np.int64)
+    n = len(yI)
+    out = []
+    for v in (yI, yQ):
+        pad = np.concatenate([[0], v, np.zeros(d_int + 2, np.int64)])
+        acc = sum(h[k + 1] * pad[1 + d_int + k:1 + d_int + k + n] for k in range(-1, 3))
+        out.append(clamp18((acc + (1 << 15)) >> 16))
+    return cplx(*out)
+
+
+def gain_dc(z, y1, window=FIT_WINDOW):
+    """Float64 least-squares gain G and DC d of y' = G z + d over the window."""
+    zI, zQ = (p[window] for p in parts(z))
+    yI, yQ = (p[window] for p in parts(y1))
+    n = len(zI)
+
+    # exact sums and numerators, then one division
+    szI, szQ, syI, syQ = (int(v.sum()) for v in (zI, zQ, yI, yQ))
+    szz = int((zI * zI + zQ * zQ).sum())
+    szy_re = int((zI * yI + zQ * yQ).sum())
+    szy_im = int((zI * yQ - zQ * yI).sum())
+    num_re = n * szy_re - (szI * syI + szQ * syQ)
+    num_im = n * szy_im - (szI * syQ - szQ * syI)
+    det = n * szz - (szI * szI + szQ * szQ)
+    G = complex(num_re / det, num_im / det)
+    d = (complex(syI, syQ) - G * complex(szI, szQ)) / n
+    return G, d
+
+
+def reader(z, y1, G=None, d=None, inv=None):
+    """Aligned feedback as 18-bit Q2.15 from the given G, d and 1/|G|^2, or from the float fit."""
+    if G is None:
+        G, d = gain_dc(z, y1)
+        inv = 1.0 / abs(G) ** 2
+    yI, yQ = parts(y1)
+    v = (cplx(yI, yQ) - d) * np.conj(G) * inv
+    return cplx(clamp18(np.floor(v.real + 0.5)), clamp18(np.floor(v.imag + 0.5)))
+
+
+# Correlation engine
+
+def magnitudes(ytilde):
+    """a, a2 and a3 of every aligned sample."""
+    yI, yQ = parts(ytilde)
+    a = np.array([math.isqrt(int(v)) for v in yI * yI + yQ * yQ], np.int64)
+    a = np.minimum(a, MAX17)
+    a2 = np.minimum((a * a + (1 << 14)) >> 15, MAX17)
+    a3 = np.minimum((a2 * a + (1 << 14)) >> 15, MAX17)
+    return a, a2, a3
+
+
+def delay(v, k):
+    return np.concatenate([np.zeros(k, v.dtype), v[:len(v) - k]])
+
+
+def basis(ytilde, taps):
+    """Basis u (N, 24) of the aligned feedback, masked columns zero."""
+    yI, yQ = parts(ytilde)
+    power = (None,) + magnitudes(ytilde)
+    uI = np.zeros((len(yI), COLUMNS), np.int64)
+    uQ = np.zeros((len(yI), COLUMNS), np.int64)
+    for t, ((m, l), (orders, masked)) in enumerate(zip(tap_pairs(taps), order_rule(taps))):
+        if masked:
+            continue
+        dI, dQ = delay(yI, m), delay(yQ, m)
+        for j, p in enumerate(orders):
+            if p == 0:
+                uI[:, 3 * t + j], uQ[:, 3 * t + j] = dI, dQ
+                continue
+            w = delay(power[p], l)
+            uI[:, 3 * t + j] = clamp18((dI * w + (1 << 14)) >> 15)
+            uQ[:, 3 * t + j] = clamp18((dQ * w + (1 << 14)) >> 15)
+    return cplx(uI, uQ)
+
+
+def error(u, z, e_coef):
+    """Error e(n) of the current coefficients for every sample."""
+    uI, uQ = parts(u)
+    cI, cQ = parts(e_coef)
+    zI, zQ = parts(z)
+    eI = clamp18((uI @ cI - uQ @ cQ - (zI << 14) + (1 << 13)) >> 14)
+    eQ = clamp18((uI @ cQ + uQ @ cI - (zQ << 14) + (1 << 13)) >> 14)
+    return cplx(eI, eQ)
+
+
+def accumulate(u, z, e_coef, window=WINDOW, *, taps):
+    """Exact Gram matrix A (24, 24), b (24,), Ee and Ez over the window, with masking."""
+    masked = masked_columns(taps)
+    u = np.where(masked, 0, np.asarray(u))
+    e = error(u, z, e_coef)
+    uI, uQ = (p[window] for p in parts(u))
+    eI, eQ = (p[window] for p in parts(e))
+    zI, zQ = (p[window] for p in parts(z))
+    n = len(uI)
+
+    A = cplx(uI.T @ uI + uQ.T @ uQ, uI.T @ uQ - uQ.T @ uI)
+    b = cplx(uI.T @ eI + uQ.T @ eQ, uI.T @ eQ - uQ.T @ eI)
+    A[masked, masked] = n << 30
+    Ee = int((eI * eI + eQ * eQ).sum())
+    Ez = int((zI * zI + zQ * zQ).sum())
+
+    for v in (A.real, A.imag, b.real, b.imag, Ee, Ez):
+        if np.any(np.abs(v) >= ACC_LIMIT):
+            raise OverflowError("accumulator beyond 50 bits")
+    return A, b, Ee, Ez
+
+
+def verify_error(ytilde, x):
+    """Verify sums E = sum |ytilde - x|^2 and X = sum |x|^2."""
+    yI, yQ = parts(ytilde)
+    xI, xQ = parts(x)
+    return (int(((yI - xI) ** 2 + (yQ - xQ) ** 2).sum()),
+            int((xI * xI + xQ * xQ).sum()))
+
+
+def rollback(E_old, X_old, E_new, X_new, margin):
+    """True when the new tables are worse than the old ones by more than VERIFY_MARGIN."""
+    return E_new * X_old * (1 << 16) > E_old * X_new * ((1 << 16) + margin)
+
+
+# Solver references
+
+def diagonal_scale(A):
+    """Powers of two s_i that put every diagonal entry of S A S in [1, 4)."""
+    diag = np.real(np.diag(A))
+    if np.any(diag <= 0):
+        raise ValueError("diagonal must be positive")
+    _, e = np.frexp(diag)
+    return np.ldexp(1.0, -((e - 1) // 2))
+
+
+def solve_reference(A, b, loading):
+    """Float64 solution of A dc = b, loaded by LOADING steps of 2^-15 on the scaled diagonal."""
+    s = diagonal_scale(A)
+    M = s[:, None] * np.asarray(A, complex) * s[None, :]
+    M = M + loading * 2.0 ** -15 * np.eye(len(s))
+    return s * scipy.linalg.solve(M, s * np.asarray(b, complex), assume_a="her")
+
+
+def pending_coefs(coef, dc, mu):
+    """c - (MU / 2^15) dc rounded to Q4.14 and saturated to 18 bits."""
+    v = np.asarray(coef, complex) - mu / 2.0 ** 15 * np.asarray(dc) * 2.0 ** 14
+    return cplx(clamp18(np.floor(v.real + 0.5)), clamp18(np.floor(v.imag + 0.5)))
+
+
+def _integer_hermitian(A, scale):
+    if scale is None:
+        return A
+    A = np.round(A.real * scale) + 1j * np.round(A.imag * scale)
+    upper = np.triu(A, 1)
+    return upper + upper.conj().T + np.diag(np.diag(A).real)
+
+
+def cond_matrix(kappa, seed, scale=None):
+    """Random Hermitian positive definite 24 x 24 matrix, eigenvalues from 1 down to 1/kappa."""
+    rng = np.random.default_rng(seed)
+    Q, R = np.linalg.qr(rng.standard_normal((COLUMNS, COLUMNS))
+                        + 1j * rng.standard_normal((COLUMNS, COLUMNS)))
+    Q = Q * (np.diag(R) / np.abs(np.diag(R)))
+    lam = np.logspace(0, -np.log10(kappa), COLUMNS)
+    A = (Q * lam) @ Q.conj().T
+    return _integer_hermitian((A + A.conj().T) / 2, scale)
+
+
+def review_matrix(scale=None):
+    """Identity 24 x 24 with B = [[1, 1 - 2e-6], [1 - 2e-6, 1]] in the top left corner."""
+    A = np.eye(COLUMNS, dtype=complex)
+    A[0, 1] = A[1, 0] = 1 - 2e-6
+    return _integer_hermitian(A, scale)

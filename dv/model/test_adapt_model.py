@@ -1,0 +1,458 @@
+"""Self-checks of the adaptation model against properties stated in the specification."""
+
+import math
+import os
+import sys
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import sbd_adapt_model as am  # noqa: E402
+
+CAPTURE = 8193
+
+
+def cround(v):
+    return np.floor(v.real + 0.5) + 1j * np.floor(v.imag + 0.5)
+
+
+def tones(t, seed=1, count=64, band=0.05):
+    """Band-limited complex waveform of unit rms at real times t."""
+    rng = np.random.default_rng(seed)
+    f = rng.uniform(-band, band, count)
+    phase = rng.uniform(0, 2 * np.pi, count)
+    return np.exp(1j * (2 * np.pi * np.outer(t, f) + phase)).sum(axis=1) / np.sqrt(count)
+
+
+def capture(delay, gain=0.21 * np.exp(0.4j), dc=30 - 20j, seed=1):
+    """Actuator output z and 14-bit feedback y = gain z(n - delay) + dc."""
+    n = np.arange(CAPTURE)
+    z = cround(7000 * tones(n, seed))
+    y = cround(7000 * gain * tones(n - delay, seed) + dc)
+    return z, y
+
+
+def random_ytilde(n, seed, rms=9000):
+    rng = np.random.default_rng(seed)
+    v = rms / np.sqrt(2) * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
+    return cround(np.clip(v.real, -60000, 60000) + 1j * np.clip(v.imag, -60000, 60000))
+
+
+def taps_word(pairs):
+    return sum((m | (l << 2)) << (4 * t) for t, (m, l) in enumerate(pairs))
+
+
+# Order rule
+
+def test_order_rule_reset_taps():
+    rule = am.order_rule(0x76543210)
+    assert [r[0] for r in rule] == [[0, 1, 2]] * 4 + [[1, 2, 3]] * 4
+    assert not any(r[1] for r in rule)
+
+
+def test_order_rule_repeats_and_shared_tap():
+    # table 5 repeats table 1, tables 2, 4, 6 share data tap 2
+    pairs = [(0, 0), (1, 0), (2, 0), (3, 3), (2, 1), (1, 0), (2, 2), (3, 0)]
+    rule = am.order_rule(taps_word(pairs))
+    assert [r[1] for r in rule] == [False] * 5 + [True, False, False]
+    assert [r[0][0] for r in rule] == [0, 0, 0, 0, 1, 1, 1, 1]
+    assert am.tap_pairs(taps_word(pairs)) == pairs
+
+
+def test_order_rule_all_on_one_pair():
+    rule = am.order_rule(0)
+    assert rule[0] == ([0, 1, 2], False)
+    assert all(r == ([1, 2, 3], True) for r in rule[1:])
+
+
+# Table generator
+
+def test_sqrt_rom():
+    assert am.R64[64] == 32768 and am.R64[16] == 16384
+    assert am.R128[64] == 23170 and am.R128[32] == 16384
+    for i in range(65):
+        assert am.R64[i] == round(math.sqrt(i / 64) * 32768)
+        assert am.R128[i] == round(math.sqrt(i / 128) * 32768)
+
+
+@pytest.mark.parametrize("shift", range(8))
+def test_identity_table(shift):
+    coef = np.zeros(24, complex)
+    coef[0] = 16384
+    G, clamp, gain, slope = am.tablegen(coef, 0x76543210, shift, 30000)
+    assert np.all(G[0] == 16384) and np.all(G[1:] == 0)
+    assert np.all(gain[0] == 16384) and np.all(gain[1:] == 0)
+    assert np.all(slope == 0) and not clamp.any()
+    assert gain.shape == (8, 64) and G.shape == (8, 65)
+
+
+@pytest.mark.parametrize("shift", range(8))
+def test_table_points_follow_shift(shift):
+    rng = np.random.default_rng(shift)
+    coef = cround(rng.uniform(-16384, 16384, 24) + 1j * rng.uniform(-16384, 16384, 24))
+    G, clamp, gain, slope = am.tablegen(coef, 0x76543210, shift, 1 << 20)
+    assert not clamp.any()
+
+    # float polynomial at amplitude sqrt(i 2^(-6-s)) of full scale
+    amp = np.sqrt(np.arange(65) * 2.0 ** (-6 - shift))
+    for t in range(8):
+        orders = [0, 1, 2] if t < 4 else [1, 2, 3]
+        want = sum(coef[3 * t + j] * amp ** p for j, p in enumerate(orders))
+        assert np.max(np.abs(G[t] - want)) < 3, (t, shift)
+    assert np.array_equal(gain, G[:, :64])
+    assert np.array_equal(slope, G[:, 1:] - G[:, :64])
+
+
+@pytest.mark.parametrize("shift, entry", [(0, 1), (3, 37), (6, 64), (7, 50)])
+def test_table_entry_exact(shift, entry):
+    rng = np.random.default_rng(entry)
+    coef = cround(rng.uniform(-90000, 90000, 24) + 1j * rng.uniform(-90000, 90000, 24))
+    G = am.tablegen(coef, 0x76543210, shift, 1 << 20)[0]
+
+    den = 64 if shift % 2 == 0 else 128
+    a = round(math.sqrt(entry / den) * 32768) >> (shift // 2)
+    a2 = (a * a + 16384) >> 15
+    a3 = (a2 * a + 16384) >> 15
+    for t in range(8):
+        w = [32768, a, a2] if t < 4 else [a, a2, a3]
+        for part in (np.real, np.imag):
+            S = sum(int(part(coef[3 * t + j])) * w[j] for j in range(3))
+            assert part(G[t, entry]) == (S + 16384) >> 15
+
+
+def test_clamp_and_masked_table():
+    # tables 0 and 1 grow with power, table 7 repeats table 0 and is masked
+    pairs = [(0, 0), (0, 1), (1, 0), (2, 0), (3, 0), (1, 1), (2, 1), (0, 0)]
+    coef = np.zeros(24, complex)
+    coef[0], coef[2] = 16384, 40000 - 30000j
+    coef[3], coef[4] = 9000 + 4000j, 20000
+    coef[21:24] = 5000 + 5000j
+    limit = 20000
+    G, clamp, gain, slope = am.tablegen(coef, taps_word(pairs), 0, limit)
+
+    assert np.array_equal(clamp, np.abs(G) > limit)
+    assert clamp[0].any() and not clamp[0, 0] and clamp[1].any()
+    full = np.concatenate([gain, gain[:, -1:] + slope[:, -1:]], axis=1)
+    assert np.all(np.abs(full) <= limit + 1)
+    assert np.all(np.abs(np.angle(full[clamp] / G[clamp])) < 2e-4)
+    assert np.array_equal(full[~clamp], G[~clamp])
+    assert np.array_equal(slope, full[:, 1:] - full[:, :64])
+    assert np.all(G[7] == 0) and np.all(gain[7] == 0) and np.all(slope[7] == 0)
+
+
+# Alignment
+
+def test_xcorr_matches_definition():
+    rng = np.random.default_rng(5)
+    ez = rng.integers(0, 65536, 2048)
+    ey = rng.integers(0, 65536, 2400)
+    R = am.xcorr(ez, ey)
+    assert len(R) == 259
+    for d in (-1, 0, 1, 128, 256, 257):
+        want = sum(int(ez[n]) * int(ey[n + d]) for n in range(2048) if n + d >= 0)
+        assert R[d + 1] == want
+
+
+def test_envelope_rounding_and_saturation():
+    ez, ey = am.envelopes([16384, -32768 - 32768j, 128, 127], [8191 - 8192j, 46j, 45, 0])
+    assert list(ez) == [8192, 65535, 1, 0]
+    assert list(ey) == [32764, 1, 0, 0]
+
+
+def test_peak_fraction_hand_cases():
+    R = np.full(259, 1000)
+    R[101:104] = (8000, 10000, 9000)
+    assert am.peak_and_fraction(R, 20) == (101, 10922, 101, 10922, False)
+
+    R[101:104] = (9000, 10000, 8000)
+    assert am.peak_and_fraction(R, 20) == (101, -10922, 100, 65536 - 10922, False)
+
+    # equal neighbour gives exactly half a sample, a tie picks the smaller lag
+    R[101:104] = (8000, 10000, 10000)
+    assert am.peak_and_fraction(R, 20) == (101, 32768, 101, 32768, False)
+
+    # a peak at lag 0 leaning towards lag -1 gives D_int = -1
+    R = np.full(259, 1000)
+    R[0:3] = (1500, 2000, 1000)
+    assert am.peak_and_fraction(R, 16) == (0, -10922, -1, 65536 - 10922, True)
+
+
+def test_peak_fails_at_edges_and_low_ratio():
+    R = np.full(259, 1000)
+    R[0] = 5000
+    assert am.peak_and_fraction(R, 16)[4]
+    R = np.full(259, 1000)
+    R[258] = 5000
+    assert am.peak_and_fraction(R, 16)[4]
+
+    # 16 * 259 * 1000 equals 37 * 112000, so this peak just passes
+    R = np.full(259, 430)
+    R[:61] += 1
+    R[50] = 1000
+    assert R.sum() == 112000
+    assert not am.peak_and_fraction(R, 37)[4]
+    R[:2] += 1
+    assert am.peak_and_fraction(R, 37)[4]
+
+
+@pytest.mark.parametrize("delay", [0.25, 17, 100.3, 254.7, 255, 255.5])
+def test_alignment_finds_delay(delay):
+    z, y = capture(delay)
+    R = am.xcorr(*am.envelopes(z, y))
+    d, q, d_int, mu, fail = am.peak_and_fraction(R, 20)
+    assert not fail
+    assert abs(d_int + mu / 65536 - delay) < 0.05
+    if delay == 255.5:
+        assert d_int == 255
+
+
+@pytest.mark.parametrize("delay", [256.7, 300])
+def test_alignment_fails_beyond_range(delay):
+    z, y = capture(delay)
+    assert am.peak_and_fraction(am.xcorr(*am.envelopes(z, y)), 20)[4]
+
+
+@pytest.mark.parametrize("mu", [0, 1, 16384, 32768, 45000, 65535])
+def test_farrow_interpolates_cubics(mu):
+    h_float, h = am.farrow_coefs(mu)
+    assert abs(h.sum() - 65536) <= 2
+    assert np.all(np.abs(h - h_float * 65536) <= 0.5)
+    if mu == 0:
+        assert list(h) == [0, 65536, 0, 0]
+
+    # Lagrange over four points is exact for cubics
+    def poly(t):
+        return 0.002 * (t - 40) ** 3 - 0.5 * (t - 30) ** 2 + 3 * t - 700
+
+    n = np.arange(80)
+    y = cround(poly(n) + 1j * poly(80 - n))
+    y1 = am.farrow(y, 7, h)
+    t = n[1:60] + 7 + mu / 65536
+    want = poly(t) + 1j * poly(80 - t)
+    assert np.max(np.abs(y1[1:60].real - want.real)) <= 1.5
+    assert np.max(np.abs(y1[1:60].imag - want.imag)) <= 1.5
+
+
+def test_gain_dc_recovers_known_fit():
+    rng = np.random.default_rng(7)
+    z = cround(8000 * (rng.standard_normal(CAPTURE) + 1j * rng.standard_normal(CAPTURE)))
+    G0, d0 = 0.2 * np.exp(-1.1j), -41.5 + 17.25j
+    y1 = cround(G0 * z + d0 + rng.standard_normal(CAPTURE))
+    G, d = am.gain_dc(z, y1)
+    assert abs(G - G0) / abs(G0) < 2 ** -14
+    assert abs(d - d0) < 0.1
+
+    # samples outside 8 .. 4103 take no part
+    y2 = y1.copy()
+    y2[:8] = 5000
+    y2[4104:] = -5000
+    assert am.gain_dc(z, y2) == (G, d)
+
+
+def test_aligned_reader_recovers_z():
+    delay = 131.4
+    z, y = capture(delay)
+    R = am.xcorr(*am.envelopes(z, y))
+    _, _, d_int, mu, fail = am.peak_and_fraction(R, 20)
+    assert not fail
+    y1 = am.farrow(y, d_int, am.farrow_coefs(mu)[1])
+    G, d = am.gain_dc(z, y1)
+    assert abs(G - 0.21 * np.exp(0.4j)) < 1e-3
+    assert abs(d - (30 - 20j)) < 2
+
+    yt = am.reader(z, y1)
+    err = yt[8:7688] - z[8:7688]
+    assert np.sqrt(np.mean(np.abs(err) ** 2)) < 0.02 * 7000
+    assert np.array_equal(yt, am.reader(z, y1, G, d, 1 / abs(G) ** 2))
+
+
+# Correlation engine
+
+def test_basis_against_scalar_rules():
+    yt = random_ytilde(64, 11, rms=40000)
+    yt[[9, 38, 60]] = [131071 - 131072j, -100000 + 90000j, 70000 + 70000j]
+    pairs = [(0, 0), (1, 0), (2, 0), (3, 0), (0, 1), (1, 2), (2, 3), (3, 3)]
+    u = am.basis(yt, taps_word(pairs))
+    assert u.shape == (64, 24)
+
+    def clamp(v):
+        return max(-(1 << 17), min((1 << 17) - 1, v))
+
+    def mags(k):
+        re, im = int(yt[k].real), int(yt[k].imag)
+        a = min(math.isqrt(re * re + im * im), (1 << 17) - 1)
+        a2 = min((a * a + (1 << 14)) >> 15, (1 << 17) - 1)
+        a3 = min((a2 * a + (1 << 14)) >> 15, (1 << 17) - 1)
+        return [None, a, a2, a3]
+
+    for n in (3, 10, 40, 63):
+        for t, (m, l) in enumerate(pairs):
+            orders = [0, 1, 2] if t < 4 else [1, 2, 3]
+            for j, p in enumerate(orders):
+                re, im = int(yt[n - m].real), int(yt[n - m].imag)
+                if p:
+                    w = mags(n - l)[p]
+                    re = clamp((re * w + (1 << 14)) >> 15)
+                    im = clamp((im * w + (1 << 14)) >> 15)
+                assert u[n, 3 * t + j] == re + 1j * im, (n, t, p)
+
+
+def test_accumulators_against_definition():
+    taps = 0x76543210
+    rng = np.random.default_rng(3)
+    yt = random_ytilde(48, 3)
+    z = cround(6000 * (rng.standard_normal(48) + 1j * rng.standard_normal(48)))
+    coef = cround(rng.uniform(-20000, 20000, 24) + 1j * rng.uniform(-20000, 20000, 24))
+    u = am.basis(yt, taps)
+    window = slice(8, 40)
+    A, b, Ee, Ez = am.accumulate(u, z, coef, window, taps=taps)
+
+    ui = [[(int(v.real), int(v.imag)) for v in row] for row in u]
+    c = [(int(v.real), int(v.imag)) for v in coef]
+    e = []
+    for n in range(48):
+        sI = sum(ui[n][j][0] * c[j][0] - ui[n][j][1] * c[j][1] for j in range(24))
+        sQ = sum(ui[n][j][0] * c[j][1] + ui[n][j][1] * c[j][0] for j in range(24))
+        eI = (sI - int(z[n].real) * 16384 + 8192) >> 14
+        eQ = (sQ - int(z[n].imag) * 16384 + 8192) >> 14
+        e.append((max(-(1 << 17), min((1 << 17) - 1, eI)),
+                  max(-(1 << 17), min((1 << 17) - 1, eQ))))
+
+    def cdot(x, y):
+        return (sum(p[0] * q[0] + p[1] * q[1] for p, q in zip(x, y)),
+                sum(p[0] * q[1] - p[1] * q[0] for p, q in zip(x, y)))
+
+    rows = range(8, 40)
+    for i in range(24):
+        for j in range(i, 24):
+            assert A[i, j] == complex(*cdot([ui[n][i] for n in rows], [ui[n][j] for n in rows]))
+        assert b[i] == complex(*cdot([ui[n][i] for n in rows], [e[n] for n in rows]))
+    assert Ee == sum(e[n][0] ** 2 + e[n][1] ** 2 for n in rows)
+    assert Ez == sum(int(z[n].real) ** 2 + int(z[n].imag) ** 2 for n in rows)
+    assert any(abs(v[0]) > 1000 for v in e)
+
+
+def gram(taps, seed, n=7696):
+    yt = random_ytilde(n, seed)
+    z = cround(0.9 * yt)
+    coef = np.zeros(24, complex)
+    coef[0] = 16384
+    u = am.basis(yt, taps)
+    return u, z, coef, am.accumulate(u, z, coef, taps=taps)
+
+
+def normalised_eigs(A):
+    s = 1 / np.sqrt(np.real(np.diag(A)))
+    return np.linalg.eigvalsh(s[:, None] * A * s[None, :])
+
+
+@pytest.mark.parametrize("taps", [0x76543210, 0xD951C840, 0x3210BA98])
+def test_order_rule_gives_regular_gram(taps):
+    u, _, _, (A, _, _, _) = gram(taps, 21)
+    assert not am.masked_columns(taps).any()
+    assert normalised_eigs(A).min() > 1e-4
+
+    # every table at orders 0 to 2 repeats the order-0 column of its data tap
+    naive = []
+    yt = random_ytilde(7696, 21)
+    mag = np.abs(yt)
+    for m, l in am.tap_pairs(taps):
+        ym, al = np.roll(yt, m), np.roll(mag, l)
+        naive += [ym, ym * al / 32768, ym * al ** 2 / 32768 ** 2]
+    U = np.array(naive).T[8:7688]
+    assert normalised_eigs(U.conj().T @ U).min() < 1e-10
+
+
+def test_gram_is_hermitian_and_order_free():
+    taps = 0xD951C840
+    u, z, coef, (A, b, Ee, Ez) = gram(taps, 4)
+    assert np.array_equal(A, A.conj().T)
+    assert np.all(np.diag(A).imag == 0) and np.all(np.diag(A).real > 0)
+    assert Ee > 0 and Ez > 0
+
+    perm = np.arange(len(z))
+    perm[8:7688] = 8 + np.random.default_rng(9).permutation(7680)
+    A2, b2, Ee2, Ez2 = am.accumulate(u[perm], z[perm], coef, taps=taps)
+    assert np.array_equal(A, A2) and np.array_equal(b, b2)
+    assert (Ee, Ez) == (Ee2, Ez2)
+
+
+def test_masked_rows_are_unit_diagonal():
+    # table 5 repeats table 1
+    taps = 0x76143210
+    u, z, coef, (A, b, Ee, Ez) = gram(taps, 8)
+    cols = np.arange(15, 18)
+    assert list(np.nonzero(am.masked_columns(taps))[0]) == list(cols)
+    assert np.all(u[:, cols] == 0)
+    for c in cols:
+        assert A[c, c] == 7680 * 2 ** 30
+        assert np.count_nonzero(A[c]) == 1 and np.count_nonzero(A[:, c]) == 1
+        assert b[c] == 0
+    assert np.count_nonzero(b) == 21
+    assert normalised_eigs(A).min() > 1e-4
+
+    # columns of a masked table take no part, whatever they hold
+    u2 = u.copy()
+    u2[:, cols] = u[:, 3:6]
+    coef[15:18] = 16384
+    A2, b2, Ee2, Ez2 = am.accumulate(u2, z, coef, taps=taps)
+    assert np.array_equal(A, A2) and np.array_equal(b, b2) and (Ee, Ez) == (Ee2, Ez2)
+
+
+def test_verify_sums_and_rollback():
+    x = np.array([100 + 0j, -3 + 4j, 0])
+    yt = np.array([101 + 1j, -3 + 4j, 2j])
+    assert am.verify_error(yt, x) == (6, 10025)
+    assert not am.rollback(100, 1000, 105, 1000, 3277)
+    assert am.rollback(100, 1000, 106, 1000, 3277)
+    assert am.rollback(100, 1000, 101, 1000, 0)
+    assert not am.rollback(100, 1000, 100, 1000, 0)
+
+
+# Solver references
+
+@pytest.mark.parametrize("kappa", [1e2, 1e4, 1e6])
+def test_cond_matrix_spectrum_and_solve(kappa):
+    A = am.cond_matrix(kappa, 5)
+    assert np.allclose(A, A.conj().T)
+    lam = np.linalg.eigvalsh(A)
+    assert lam.min() > 0
+    assert abs(lam.max() / lam.min() / kappa - 1) < 1e-6
+    assert not np.allclose(A, am.cond_matrix(kappa, 6))
+
+    x = np.random.default_rng(2).standard_normal(24) + 0j
+    got = am.solve_reference(A, A @ x, 0)
+    assert np.linalg.norm(got - x) / np.linalg.norm(x) < kappa * 1e-13
+
+
+def test_integer_cond_matrix():
+    A = am.cond_matrix(1e4, 3, scale=2.0 ** 40)
+    assert np.array_equal(A, A.conj().T)
+    assert np.all(A.real == np.round(A.real)) and np.all(A.imag == np.round(A.imag))
+    lam = np.linalg.eigvalsh(A)
+    assert abs(lam.max() / lam.min() / 1e4 - 1) < 1e-3
+
+
+def test_review_matrix_and_loading():
+    A = am.review_matrix()
+    assert np.linalg.cond(A) == pytest.approx(1e6, rel=1e-3)
+    b = np.zeros(24, complex)
+    b[0], b[1], b[5] = 1, -1, 3
+    x = am.solve_reference(A, b, 0)
+    assert np.allclose(x[:2], [1 / 2e-6 / 1, -1 / 2e-6], rtol=1e-6)
+    assert x[5] == pytest.approx(3)
+
+    # unit diagonal needs no scaling, so 4 steps load it by 4 * 2^-15
+    lam = 4 * 2.0 ** -15
+    xl = am.solve_reference(A, b, 4)
+    assert xl[0] == pytest.approx(1 / (2e-6 + lam), rel=1e-9)
+    assert xl[5] == pytest.approx(3 / (1 + lam), rel=1e-12)
+
+
+def test_pending_coefficients():
+    c = np.array([16384 + 0j, 131000, -5 + 7j])
+    dc = np.array([0.5 + 0.25j, -1.0, 0])
+    got = am.pending_coefs(c, dc, 16384)
+    assert list(got) == [16384 - 4096 - 2048j, 131071, -5 + 7j]
