@@ -350,7 +350,7 @@ cycle.
    * - Residual samples and saturation of input beat ``c``
      - ``c + 149``, one cycle after the beat is on ``m_dac_data``
    * - Late commit written at ``C``
-     - ``C + 2``
+     - ``C + 3``
 
 Access rules and timing
 -----------------------

@@ -29,7 +29,7 @@ EV_DROP1 = IN_LAT + ALLOC_LAT                  # 2j + 37
 EV_DROP2 = IN_LAT + STAGE_LAT + ALLOC_LAT      # 2j + 105
 EV_RESID = DP_LAT                              # c + 148
 EV_SAT = DP_LAT                                # c + 148
-EV_LATE = 1                                    # C + 1
+EV_LATE = 2                                    # C + 2
 
 # Residual samples count in CFR_DROP2, so we let them set CFR_DROP as well
 RESID_SETS_DROP_IRQ = True
