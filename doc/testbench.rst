@@ -1,0 +1,259 @@
+Seablite-DPD testbench models
+=============================
+
+The closed-loop testbench closes the adaptation loop around behavioural
+models of the analogue parts. Every chain drives its own power amplifier
+model (``tb_pa``) from ``m_dac_data``, and one observation receiver model
+(``tb_orx``) switches to the PA named by ``m_obs_sel`` and feeds
+``s_axis_obs``. Both models have NumPy twins in ``dv/model/sbd_pa.py`` that
+produce the same numbers, and ``dv/model/sbd_aclr.py`` measures the spectra.
+
+Power amplifier
+---------------
+
+Model
+~~~~~
+
+The PA is a generalized memory polynomial. With ``x(n)`` the DAC sample in
+full-scale units (Q1.15 divided by 32768) and ``y(n)`` the PA output in the
+same units, every term of the table adds
+
+``y(n) += c · x(n - tap) · |x(n - tap - lag)|^(order - 1)``.
+
+Terms with ``lag = 0`` form the usual memory polynomial over five taps, and
+the three terms with a lag model the envelope memory of the bias network.
+The table is read at time zero from ``dv/tests/cases/pa_coefs.txt`` by both
+``tb_pa`` and the NumPy model, so there is one source for the coefficients.
+The path is relative to the repository root, where the simulation runs. A
+different table can be given with ``+pa_coefs=<file>``, but the table below
+is the PA of every test and is not retuned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Tap
+     - Lag
+     - Coefficient
+   * - 1
+     - 0 .. 4
+     - 0
+     - 0.95, 0.06 - 0.03j, -0.025 + 0.012j, 0.01 - 0.004j, -0.004 + 0.002j
+   * - 3
+     - 0 .. 4
+     - 0
+     - -0.4048 + 0.1012j, -0.04048 + 0.03036j, 0.01518 - 0.01012j, -0.006072 + 0.002024j, 0.002024 + 0.001012j
+   * - 5
+     - 0 .. 4
+     - 0
+     - 0.19228 - 0.07084j, 0.02024 - 0.01518j, -0.008096 + 0.004048j, 0.003036 - 0.001012j, -0.001012
+   * - 7
+     - 0 .. 3
+     - 0
+     - -0.09614 + 0.024288j, -0.01012 + 0.00506j, 0.004048 - 0.002024j, -0.001012 + 0.001012j
+   * - 3
+     - 0
+     - 1
+     - -0.03036 + 0.01518j
+   * - 3
+     - 0
+     - 2
+     - 0.012144 - 0.006072j
+   * - 5
+     - 0
+     - 1
+     - 0.01012 - 0.00506j
+
+The small-signal gain is ``0.991 - 0.020j``. The static curve below is the
+steady-state response to a constant-envelope input, with compression and
+phase relative to the small-signal gain. The output amplitude rises
+monotonically up to full-scale input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input (dBFS)
+     - Compression (dB)
+     - AM/PM (degrees)
+   * - -10
+     - 0.39
+     - 0.7
+   * - -6
+     - 0.94
+     - 1.7
+   * - -2.5
+     - 2.00
+     - 3.5
+   * - 0
+     - 3.61
+     - 5.9
+
+Drive level
+~~~~~~~~~~~
+
+The drive is the 2 x 100 MHz NR test signal of ``sbd_waveform.ofdm_2x100``
+after both CFR stages, with ``T1 = T2 = 24576`` (-2.5 dBFS), window 2, unit
+gain and the 100 MHz pulse of ``cfr_pulse``. At an input RMS of 0.32 this
+gives -9.9 dBFS RMS and a PAPR of 7.4 dB at 0.01 %, so the peaks that the CFR
+leaves sit at the -2.5 dBFS point where the PA compresses by 2.0 dB.
+``python3 dv/model/sbd_pa.py`` prints these figures and the baseline below.
+
+Baseline without DPD
+~~~~~~~~~~~~~~~~~~~~
+
+With the actuator in bypass, the PA output at this drive measures an ACLR of
+-30.2 dBc (lower) and -30.3 dBc (upper). The PA input itself is at -41.9 and
+-40.0 dBc, and note that most of that floor comes from the unwindowed OFDM
+source, which limits how far a DPD result can be seen to improve.
+
+Ports and timing
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous reset, which clears the sample history
+   * - ``in_data[95:0]``, ``in_valid``
+     - in
+     - One chain's ``m_dac_data`` beat and ``m_dac_valid``
+   * - ``out_i[3]``, ``out_q[3]``
+     - out
+     - PA output samples as ``real``, lane 0 earliest
+   * - ``out_valid``
+     - out
+     - ``in_valid`` of the same beat
+
+The output is registered, so the beat in ``in_data`` in cycle ``c`` is on
+the outputs in cycle ``c + 1``. The model does not look at ``in_valid``: it
+amplifies whatever is on the DAC port, which is zero when the beat was not
+accepted.
+
+Observation receiver
+--------------------
+
+Signal path
+~~~~~~~~~~~
+
+The receiver takes the three samples of the selected PA in every cycle and
+applies, in this order:
+
+#. an integer delay of ``D`` samples and a fractional delay ``mu`` by an
+   8-tap windowed-sinc filter (``sinc(t)·cos^2(pi·t/9)`` at
+   ``t = k - 3 - mu``, normalised to unit gain at DC),
+#. the complex gain ``G·exp(j·phase)``,
+#. white noise, each of I and Q the sum of twelve uniform draws of a
+   xorshift32 generator, scaled to the set power,
+#. scaling by 8192 counts per full-scale unit and the DC offset in counts,
+#. rounding to the nearest integer and clipping to -8192 .. 8191.
+
+Samples are sign-extended into the 16-bit fields of ``s_axis_obs_tdata``. The
+fractional filter is accurate to about -49 dB up to 150 MHz, and the delay
+it gives is within 0.01 sample of ``D + mu``.
+
+The switch sits ahead of the delay, so for ``D`` samples after
+``m_obs_sel`` changes the output still carries the previous chain. The
+engine waits ``SETTLE`` cycles for this.
+
+Parameters
+~~~~~~~~~~
+
+Each module parameter can be overridden at run time by its plusarg.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Plusarg
+     - Default
+     - Meaning
+   * - ``DELAY``
+     - ``+orx_delay=``
+     - 37
+     - Integer delay ``D`` in samples, 3 to 250
+   * - ``FRAC``
+     - ``+orx_frac=``
+     - 0.35
+     - Fractional delay ``mu`` in samples, 0 to below 1
+   * - ``GAIN_DB``
+     - ``+orx_gain_db=``
+     - -1.0
+     - Gain magnitude
+   * - ``PHASE_DEG``
+     - ``+orx_phase_deg=``
+     - 25.0
+     - Gain phase
+   * - ``DC_I``, ``DC_Q``
+     - ``+orx_dc_i=``, ``+orx_dc_q=``
+     - 12.0, -7.0
+     - DC offset in ADC counts
+   * - ``NOISE_DBFS``
+     - ``+orx_noise_dbfs=``
+     - -70.0
+     - Complex noise power relative to a full-scale amplitude of 8192 counts
+   * - ``SEED``
+     - ``+orx_seed=``
+     - 1
+     - Non-zero noise seed, reloaded at reset
+
+Ports and timing
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous reset, which clears the delay line and reseeds the noise
+   * - ``pa_i[4][3]``, ``pa_q[4][3]``, ``pa_valid[3:0]``
+     - in
+     - Outputs of the four ``tb_pa`` instances
+   * - ``sel[1:0]``
+     - in
+     - ``m_obs_sel``
+   * - ``tdata[95:0]``, ``tvalid``
+     - out
+     - ``s_axis_obs_tdata`` and ``s_axis_obs_tvalid``
+
+The output is registered. Counting both registers, DAC sample ``m`` (lane
+``l`` of the beat in cycle ``c``, ``m = 3c + l``) appears in observation
+sample ``m + 6 + D + mu``, so the defaults give a delay of 43.35 samples.
+``tvalid`` is high when all three samples of the beat come, through the
+integer delay, from beats whose ``pa_valid`` was high. It therefore goes low
+during TDD transmit-off of the selected chain, and the beat data is then
+mostly noise and DC.
+
+Spectral measurements
+---------------------
+
+``sbd_aclr.py`` works on complex records at 983.04 Msps. The PSD is a Welch
+estimate with 4096-point Blackman-Harris segments and half overlap. Channel
+powers are integrated over the 98.28 MHz occupied bandwidth of a 273-RB
+carrier at 30 kHz spacing. The carriers are at -50 and +50 MHz, and the
+adjacent channels one channel spacing (100 MHz) beyond them, at -150 and
++150 MHz. The lower ACLR is the lower adjacent channel relative to the
+-50 MHz carrier, and the upper ACLR likewise on the other side. PAPR is
+taken at 0.01 % of the CCDF, and EVM is the RMS error after a least-squares
+complex gain unless the gain fit is switched off.
+
+Checks
+------
+
+``dv/model/test_pa.py`` builds ``tb_pa_bench`` (four PAs and the receiver
+driven from a stimulus file) with Verilator and compares it with the NumPy
+models on random beats with TDD gaps and chain switches. The PA outputs agree
+bit for bit (the test allows 1e-9 relative) and the observation beats and
+``tvalid`` exactly. It also checks the compression at the drive level
+(2 dB within 0.3 dB), the delay, gain, DC, clipping and gating of the receiver
+against their definitions, and the spectral regrowth at the drive.
+``dv/model/test_aclr.py`` checks the measurements on tones of known power in
+the adjacent channels, on a memoryless cubic of flat Gaussian bands, whose
+adjacent power follows in closed form, on OFDM with a tone, and on the PAPR
+of complex Gaussian noise (9.64 dB at 0.01 %).
