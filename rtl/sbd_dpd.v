@@ -1,0 +1,201 @@
+`include "sbd_defs.vh"
+`include "sbd_regs.vh"
+
+// Seablite-DPD top: the beat counter, the stream handshakes, four transmit
+// chains and the register block. The datapath never stalls, so tready only
+// drops in reset and in the first cycle after it.
+module sbd_dpd (
+    input wire clk,
+    input wire rst_n,
+    input wire [`SBD_CHAINS*`SBD_BEAT_W-1:0] s_axis_tx_tdata,
+    input wire [`SBD_CHAINS-1:0] s_axis_tx_tvalid,
+    output wire [`SBD_CHAINS-1:0] s_axis_tx_tready,
+    output wire [`SBD_CHAINS*`SBD_BEAT_W-1:0] m_dac_data,
+    output wire [`SBD_CHAINS-1:0] m_dac_valid,
+    input wire [`SBD_BEAT_W-1:0] s_axis_obs_tdata,
+    input wire s_axis_obs_tvalid,
+    output wire s_axis_obs_tready,
+    output wire [`SBD_CHAIN_SEL_W-1:0] m_obs_sel,
+    input wire s_apb_psel,
+    input wire s_apb_penable,
+    input wire s_apb_pwrite,
+    input wire [`SBD_APB_ADDR_W-1:0] s_apb_paddr,
+    input wire [`SBD_APB_DATA_W-1:0] s_apb_pwdata,
+    input wire [`SBD_APB_DATA_W/8-1:0] s_apb_pstrb,
+    input wire [2:0] s_apb_pprot,
+    output wire [`SBD_APB_DATA_W-1:0] s_apb_prdata,
+    output wire s_apb_pready,
+    output wire s_apb_pslverr,
+    output wire irq
+);
+
+  localparam CH = `SBD_CHAINS;
+  localparam EN_W = `SBD_CFR_CTRL_EN_W;
+  localparam WIN_W = `SBD_CFR_CTRL_WIN_W;
+  localparam BUSY_W = `SBD_CFR_CTRL_EN_W * `SBD_CFR_GENS;
+  localparam INC_W = $clog2(`SBD_LANES + 1);
+  localparam TAP_ADDR_W = $clog2(`SBD_CFR_TAPS);
+  localparam TAPS_W = `SBD_TABLES * 2 * `SBD_TAP_W;
+  localparam LANE_W = `SBD_COMMIT_LANE_W;
+  localparam TABLE_SEL_W = $clog2(`SBD_TABLES);
+  localparam BOUND_SQ_W = 2 * (`SBD_SAMPLE_W + 1);
+
+  // Beat counter
+  reg [`SBD_BEAT_CNT_W-1:0] beat_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_count_reg <= {`SBD_BEAT_CNT_W{1'b0}};
+    end else begin
+      beat_count_reg <= beat_count_reg + 1'b1;
+    end
+  end
+
+  // Stream handshakes
+  reg ready_reg;
+
+  always @(posedge clk) begin
+    ready_reg <= rst_n;
+  end
+
+  // The synchronous reset reaches the output registers only at the first
+  // edge, so the outputs that must be quiet in reset are also gated with
+  // rst_n to cover the first reset cycle.
+  wire ready = ready_reg & rst_n;
+
+  assign s_axis_tx_tready  = {CH{ready}};
+  assign s_axis_obs_tready = ready;
+  assign m_obs_sel         = {`SBD_CHAIN_SEL_W{1'b0}};
+
+  // The observation stream feeds the adaptation engine, which is not part
+  // of this block yet, and pprot is ignored by the register map.
+  wire unused_inputs = &{1'b0, s_axis_obs_tdata, s_axis_obs_tvalid, s_apb_pprot};
+
+  // Chain and register connections
+  wire [CH*EN_W-1:0] cfr_enable;
+  wire [CH*WIN_W-1:0] cfr_win;
+  wire [CH*`SBD_SAMPLE_W-1:0] cfr_thr1;
+  wire [CH*`SBD_SAMPLE_W-1:0] cfr_thr2;
+  wire [CH*`SBD_CFR_GAIN_W-1:0] cfr_gain1;
+  wire [CH*`SBD_CFR_GAIN_W-1:0] cfr_gain2;
+  wire [CH*BUSY_W-1:0] gen_busy;
+  wire [CH*INC_W-1:0] drop1_inc;
+  wire [CH*INC_W-1:0] drop2_inc;
+  wire [CH-1:0] pulse_wr_en;
+  wire [TAP_ADDR_W-1:0] pulse_addr;
+  wire [`SBD_CSAMPLE_W-1:0] pulse_wr_data;
+  wire [CH*`SBD_CSAMPLE_W-1:0] pulse_rd_data;
+  wire [CH-1:0] act_bypass;
+  wire [CH*`SBD_SHIFT_W-1:0] act_shift;
+  wire [CH*TAPS_W-1:0] act_taps;
+  wire [CH-1:0] commit_req;
+  wire [CH*`SBD_BEAT_CNT_W-1:0] commit_beat;
+  wire [LANE_W-1:0] commit_lane;
+  wire [CH-1:0] active_bank;
+  wire [CH-1:0] commit_pending;
+  wire [CH-1:0] commit_late;
+  wire [CH-1:0] tbl_wr_en;
+  wire [TABLE_SEL_W-1:0] tbl_wr_table;
+  wire [`SBD_INDEX_W-1:0] tbl_wr_entry;
+  wire [`SBD_TABLE_WORD_W-1:0] tbl_wr_data;
+  wire [CH*BOUND_SQ_W-1:0] resid_bound_sq;
+  wire [CH*INC_W-1:0] resid_inc;
+  wire [CH-1:0] sat_pulse;
+  wire [CH*`SBD_BEAT_W-1:0] chain_data;
+  wire [CH-1:0] chain_valid;
+
+  // Chains
+  genvar k;
+  generate
+    for (k = 0; k < CH; k = k + 1) begin : g_chain
+      sbd_chain u_chain (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .beat_count    (beat_count_reg),
+          .s_data        (s_axis_tx_tdata[k*`SBD_BEAT_W+:`SBD_BEAT_W]),
+          .s_valid       (s_axis_tx_tvalid[k] & ready),
+          .m_data        (chain_data[k*`SBD_BEAT_W+:`SBD_BEAT_W]),
+          .m_valid       (chain_valid[k]),
+          .cfr_enable    (cfr_enable[k*EN_W+:EN_W]),
+          .cfr_win       (cfr_win[k*WIN_W+:WIN_W]),
+          .cfr_thr1      (cfr_thr1[k*`SBD_SAMPLE_W+:`SBD_SAMPLE_W]),
+          .cfr_thr2      (cfr_thr2[k*`SBD_SAMPLE_W+:`SBD_SAMPLE_W]),
+          .cfr_gain1     (cfr_gain1[k*`SBD_CFR_GAIN_W+:`SBD_CFR_GAIN_W]),
+          .cfr_gain2     (cfr_gain2[k*`SBD_CFR_GAIN_W+:`SBD_CFR_GAIN_W]),
+          .gen_busy      (gen_busy[k*BUSY_W+:BUSY_W]),
+          .drop1_inc     (drop1_inc[k*INC_W+:INC_W]),
+          .drop2_inc     (drop2_inc[k*INC_W+:INC_W]),
+          .pulse_wr_en   (pulse_wr_en[k]),
+          .pulse_addr    (pulse_addr),
+          .pulse_wr_data (pulse_wr_data),
+          .pulse_rd_data (pulse_rd_data[k*`SBD_CSAMPLE_W+:`SBD_CSAMPLE_W]),
+          .act_bypass    (act_bypass[k]),
+          .act_shift     (act_shift[k*`SBD_SHIFT_W+:`SBD_SHIFT_W]),
+          .act_taps      (act_taps[k*TAPS_W+:TAPS_W]),
+          .commit_req    (commit_req[k]),
+          .commit_beat   (commit_beat[k*`SBD_BEAT_CNT_W+:`SBD_BEAT_CNT_W]),
+          .commit_lane   (commit_lane),
+          .active_bank   (active_bank[k]),
+          .commit_pending(commit_pending[k]),
+          .commit_late   (commit_late[k]),
+          .tbl_wr_en     (tbl_wr_en[k]),
+          .tbl_wr_table  (tbl_wr_table),
+          .tbl_wr_entry  (tbl_wr_entry),
+          .tbl_wr_data   (tbl_wr_data),
+          .resid_bound_sq(resid_bound_sq[k*BOUND_SQ_W+:BOUND_SQ_W]),
+          .resid_inc     (resid_inc[k*INC_W+:INC_W]),
+          .sat_pulse     (sat_pulse[k])
+      );
+    end
+  endgenerate
+
+  assign m_dac_data  = chain_data & {CH * `SBD_BEAT_W{rst_n}};
+  assign m_dac_valid = chain_valid & {CH{rst_n}};
+
+  // Registers
+  sbd_regs u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .beat_count    (beat_count_reg),
+      .s_apb_psel    (s_apb_psel),
+      .s_apb_penable (s_apb_penable),
+      .s_apb_pwrite  (s_apb_pwrite),
+      .s_apb_paddr   (s_apb_paddr),
+      .s_apb_pwdata  (s_apb_pwdata),
+      .s_apb_pstrb   (s_apb_pstrb),
+      .s_apb_prdata  (s_apb_prdata),
+      .s_apb_pready  (s_apb_pready),
+      .s_apb_pslverr (s_apb_pslverr),
+      .irq           (irq),
+      .cfr_enable    (cfr_enable),
+      .cfr_win       (cfr_win),
+      .cfr_thr1      (cfr_thr1),
+      .cfr_thr2      (cfr_thr2),
+      .cfr_gain1     (cfr_gain1),
+      .cfr_gain2     (cfr_gain2),
+      .gen_busy      (gen_busy),
+      .drop1_inc     (drop1_inc),
+      .drop2_inc     (drop2_inc),
+      .pulse_wr_en   (pulse_wr_en),
+      .pulse_addr    (pulse_addr),
+      .pulse_wr_data (pulse_wr_data),
+      .pulse_rd_data (pulse_rd_data),
+      .act_bypass    (act_bypass),
+      .act_shift     (act_shift),
+      .act_taps      (act_taps),
+      .commit_req    (commit_req),
+      .commit_beat   (commit_beat),
+      .commit_lane   (commit_lane),
+      .active_bank   (active_bank),
+      .commit_pending(commit_pending),
+      .commit_late   (commit_late),
+      .tbl_wr_en     (tbl_wr_en),
+      .tbl_wr_table  (tbl_wr_table),
+      .tbl_wr_entry  (tbl_wr_entry),
+      .tbl_wr_data   (tbl_wr_data),
+      .resid_bound_sq(resid_bound_sq),
+      .resid_inc     (resid_inc),
+      .sat_pulse     (sat_pulse)
+  );
+
+endmodule
