@@ -1,0 +1,17 @@
+# Setup and hold of a synthesized netlist at the slow and fast corners
+define_corners WC BC
+foreach lib $::env(SBD_WC_LIBS) { read_liberty -corner WC $lib }
+foreach lib $::env(SBD_BC_LIBS) { read_liberty -corner BC $lib }
+read_verilog $::env(SBD_NETLIST)
+link_design $::env(SBD_TOP)
+read_sdc $::env(SBD_SDC)
+
+puts "== setup, slow corner"
+report_checks -path_delay max -corner WC -group_path_count 3 -format end
+report_wns -corner WC
+report_tns -corner WC
+puts "== hold, fast corner"
+report_checks -path_delay min -corner BC -group_path_count 3 -format end
+report_worst_slack -min -corner BC
+puts "== worst setup path"
+report_checks -path_delay max -corner WC -fields {fanout}
