@@ -1,0 +1,360 @@
+#!/usr/bin/env python3
+"""Unit test of sbd_capture: capture, discard rules, alignment and the aligned reader."""
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
+BUILD = os.path.join(ROOT, "build", "capture")
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+import sbd_adapt_model as model  # noqa: E402
+
+BEATS = 2731
+VERIFY_BEATS = 683
+SAMPLES = 3 * BEATS
+ALIGN_BUDGET = 15000
+TOL = 2.0 ** -12
+RATIO = 24
+
+RTL = ["sbd_ram_sp.v", "sbd_divider.v", "sbd_stream.v", "sbd_farrow.v", "sbd_reader.v",
+       "sbd_xcorr.v", "sbd_align.v", "sbd_capture.v"]
+
+results = {"passed": 0, "failed": 0}
+
+
+def check(name, ok, detail=""):
+    if ok:
+        results["passed"] += 1
+    else:
+        results["failed"] += 1
+        print(f"FAIL {name} {detail}")
+
+
+def build():
+    os.makedirs(BUILD, exist_ok=True)
+    sources = [os.path.join(ROOT, "rtl", f) for f in RTL]
+    sources += [os.path.join(ROOT, "dv", "checkers", "sbd_capture_checker.sv"),
+                os.path.join(HERE, "tb_sbd_capture.sv")]
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--x-initial", "unique",
+           "--build-jobs", "2", "-j", "2", "--top-module", "tb_sbd_capture",
+           "-I" + os.path.join(ROOT, "rtl"), "--Mdir", os.path.join(BUILD, "obj")] + sources
+    log = open(os.path.join(BUILD, "build.log"), "w")
+    if subprocess.call(cmd, stdout=log, stderr=subprocess.STDOUT) != 0:
+        print("build failed, see build/capture/build.log")
+        return False
+    return True
+
+
+# Stimulus
+
+def ofdm(rng, n, rms):
+    spec = np.zeros(n, complex)
+    band = int(0.35 * n)
+    k = np.r_[1:band, n - band:n]
+    spec[k] = rng.choice([1, -1], len(k)) + 1j * rng.choice([1, -1], len(k))
+    return spec, rms
+
+
+def make_pair(rng, delay, gain, dc, noise, rms=6000.0):
+    """z (16-bit) and y (14-bit) with y(n) = gain z(n - delay)/4 + dc + noise."""
+    n = SAMPLES
+    spec, _ = ofdm(rng, n, rms)
+    x = np.fft.ifft(spec)
+    scale = rms / np.sqrt(np.mean(np.abs(x) ** 2))
+    z = np.fft.ifft(spec) * scale
+    f = np.fft.fftfreq(n)
+    yv = np.fft.ifft(spec * np.exp(-2j * np.pi * f * delay)) * scale * gain / 4
+    yv = yv + complex(*dc) + noise * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
+    zi = np.clip(np.round(z.real), -32768, 32767).astype(np.int64)
+    zq = np.clip(np.round(z.imag), -32768, 32767).astype(np.int64)
+    yi = np.clip(np.round(yv.real), -8192, 8191).astype(np.int64)
+    yq = np.clip(np.round(yv.imag), -8192, 8191).astype(np.int64)
+    return zi, zq, yi, yq
+
+
+def pack16(i, q):
+    return (int(q) & 0xFFFF) << 16 | (int(i) & 0xFFFF)
+
+
+def write_stim(path, zi, zq, yi, yq, beats, tx_valid=None, obs_valid=None):
+    tv = np.ones(beats, int) if tx_valid is None else tx_valid
+    ov = np.ones(beats, int) if obs_valid is None else obs_valid
+    with open(path, "w") as f:
+        for w in range(beats):
+            tx = obs = 0
+            for lane in range(3):
+                s = 3 * w + lane
+                tx |= pack16(zi[s], zq[s]) << (32 * lane)
+                obs |= pack16(yi[s], yq[s]) << (32 * lane)
+            f.write(f"{tv[w]} {ov[w]} {tx:024x} {obs:024x}\n")
+
+
+def expected_words(zi, zq, yi, yq, beats):
+    zw, yw = [], []
+    for w in range(beats):
+        tx = obs = 0
+        for lane in range(3):
+            s = 3 * w + lane
+            tx |= pack16(zi[s], zq[s]) << (32 * lane)
+            obs |= ((int(yq[s]) & 0x3FFF) << 14 | (int(yi[s]) & 0x3FFF)) << (28 * lane)
+        zw.append(tx)
+        yw.append(obs)
+    return zw, yw
+
+
+def discard_rule(zi, zq, yi, yq, beats, tx_valid, obs_valid, clip_max, low_power):
+    """First reason in beat order, lowest code first within a beat, low power last."""
+    clipped = 0
+    for w in range(beats):
+        if not tx_valid[w]:
+            return 1, 0
+        if not obs_valid[w]:
+            return 1, 1
+        for lane in range(3):
+            s = 3 * w + lane
+            if yi[s] in (-8192, 8191) or yq[s] in (-8192, 8191):
+                clipped += 1
+        if clipped > clip_max:
+            return 1, 2
+    n = 3 * beats
+    power = int(np.sum(zi[:n] * zi[:n] + zq[:n] * zq[:n]))
+    if (power >> 13) < low_power:
+        return 1, 3
+    return 0, 0
+
+
+# Spec reading of the interpolator and the reader
+
+def farrow_spec(yi, yq, d_int, h, n_range):
+    out = []
+    for part in (yi, yq):
+        acc = np.zeros(len(n_range), np.int64)
+        for k in range(-1, 3):
+            idx = n_range + d_int + k
+            vals = np.where((idx >= 0) & (idx < len(part)), part[np.clip(idx, 0, len(part) - 1)], 0)
+            acc += int(h[k + 1]) * vals
+        out.append((acc + (1 << 13)) >> 14)
+    return out
+
+
+def reader_spec(y1i, y1q, d, w, s):
+    ei, eq = y1i - d[0], y1q - d[1]
+    re = ei * w[0] - eq * w[1]
+    im = ei * w[1] + eq * w[0]
+    half = (1 << (s - 1)) if s > 0 else 0
+    return (np.clip((re + half) >> s, -(1 << 17), (1 << 17) - 1),
+            np.clip((im + half) >> s, -(1 << 17), (1 << 17) - 1))
+
+
+def s18(v):
+    v &= 0x3FFFF
+    return v - (1 << 18) if v >> 17 else v
+
+
+def s16(v):
+    v &= 0xFFFF
+    return v - (1 << 16) if v >> 15 else v
+
+
+# Simulation
+
+def simulate(name, commands):
+    cmd_path = os.path.join(BUILD, f"{name}.cmd")
+    out_path = os.path.join(BUILD, f"{name}.out")
+    with open(cmd_path, "w") as f:
+        f.write("\n".join(commands) + "\n")
+    with open(os.path.join(BUILD, f"{name}.log"), "w") as log:
+        rc = subprocess.call([os.path.join(BUILD, "obj", "Vtb_sbd_capture"), f"+cmd={cmd_path}",
+                              f"+out={out_path}", "+verilator+rand+reset+2",
+                              f"+verilator+seed+{abs(hash(name)) % 100000 + 1}"],
+                             stdout=log, stderr=subprocess.STDOUT, timeout=600)
+    logtext = open(os.path.join(BUILD, f"{name}.log")).read()
+    check(f"{name}/sim", rc == 0 and "Assertion failed" not in logtext and "%Error" not in logtext,
+          f"rc={rc}, see build/capture/{name}.log")
+    lines = open(out_path).read().split("\n") if os.path.exists(out_path) else []
+    check(f"{name}/complete", "end" in lines)
+    return [line.split() for line in lines if line]
+
+
+def parse_align(fields):
+    fail, d_int, mu = int(fields[1]), int(fields[2]), int(fields[3])
+    coef_word = int(fields[4], 16)
+    h = [s18(coef_word >> (18 * k)) for k in range(4)]
+    g = int(fields[5], 16)
+    dcw = int(fields[6], 16)
+    rw = int(fields[7], 16)
+    return dict(fail=fail, d_int=d_int, mu=mu, h=h, g=(s18(g), s18(g >> 18)),
+                d=(s18(dcw), s18(dcw >> 18)), w=(s18(rw), s18(rw >> 18)), s=int(fields[8]),
+                cycles=int(fields[9]))
+
+
+def check_fit(name, res, zi, zq, yi, yq, window):
+    n_range = np.arange(window.start, window.stop)
+    y1i, y1q = farrow_spec(yi, yq, res["d_int"], res["h"], np.arange(SAMPLES))
+    z = model.cplx(zi, zq)
+    y1 = model.cplx(y1i, y1q)
+    G, d = model.gain_dc(z, y1, window)
+    g_hw = complex(*res["g"]) / 65536
+    d_hw = complex(*res["d"])
+    inv_hw = complex(*res["w"]) / 2.0 ** res["s"]
+    check(f"{name}/gain", abs(g_hw - G) < TOL * abs(G), f"{g_hw} vs {G}")
+    check(f"{name}/dc", abs(d_hw - d) <= max(TOL * abs(d), 1.0), f"{d_hw} vs {d}")
+    check(f"{name}/recip", abs(inv_hw - 1 / G) < TOL / abs(G), f"{inv_hw} vs {1 / G}")
+    big = max(abs(res["w"][0]), abs(res["w"][1]))
+    check(f"{name}/recip_range", (1 << 15) <= big < (1 << 16), f"W={res['w']}")
+    return y1i, y1q, n_range
+
+
+def check_pairs(name, out, first, count, zi, zq, y1i, y1q, res):
+    pairs = [f for f in out if f[0] == "pair"]
+    check(f"{name}/pair_count", len(pairs) == count, f"{len(pairs)} of {count}")
+    n = np.arange(first, first + count)
+    ti, tq = reader_spec(y1i[n], y1q[n], res["d"], res["w"], res["s"])
+    bad = 0
+    for j, f in enumerate(pairs[:count]):
+        zw, yw, last = int(f[1], 16), int(f[2], 16), int(f[3])
+        ok = (s16(zw) == zi[n[j]] and s16(zw >> 16) == zq[n[j]] and s18(yw) == ti[j]
+              and s18(yw >> 18) == tq[j] and last == (j == count - 1))
+        if not ok:
+            if bad < 3:
+                print(f"  {name} pair {j}: z {s16(zw)},{s16(zw >> 16)} vs {zi[n[j]]},{zq[n[j]]} "
+                      f"y {s18(yw)},{s18(yw >> 18)} vs {ti[j]},{tq[j]} last {last}")
+            bad += 1
+    check(f"{name}/pairs_exact", bad == 0, f"{bad} mismatches")
+
+
+def alignment_case(name, rng, delay, gain, dc, noise, verify=False, dump=False):
+    zi, zq, yi, yq = make_pair(rng, delay, gain, dc, noise)
+    stim = os.path.join(BUILD, f"{name}.stim")
+    write_stim(stim, zi, zq, yi, yq, BEATS)
+    commands = [f"cap {BEATS} 8193 0 {stim}"]
+    if dump:
+        commands.append(f"dump {BEATS}")
+    commands += [f"align 0 {RATIO}", "read 8 7680 70"]
+    if verify:
+        vz = make_pair(rng, delay, gain * 1.1, dc, noise)
+        vstim = os.path.join(BUILD, f"{name}_v.stim")
+        write_stim(vstim, *vz, VERIFY_BEATS)
+        commands += [f"cap {VERIFY_BEATS} 8193 0 {vstim}", f"align 1 {RATIO}", "read 0 2040 50"]
+    out = simulate(name, commands)
+
+    caps = [f for f in out if f[0] == "cap"]
+    check(f"{name}/kept", len(caps) >= 1 and caps[0][1:] == ["0", "0"], str(caps[:1]))
+    if dump:
+        zw, yw = expected_words(zi, zq, yi, yq, BEATS)
+        mem = {(int(f[1]), int(f[2])): int(f[3], 16) for f in out if f[0] == "mem"}
+        zbad = sum(mem.get((0, w)) != zw[w] for w in range(BEATS))
+        ybad = sum(mem.get((1, w)) != yw[w] for w in range(BEATS))
+        check(f"{name}/z_buffer", zbad == 0, f"{zbad} words")
+        check(f"{name}/y_buffer", ybad == 0, f"{ybad} words")
+
+    aligns = [parse_align(f) for f in out if f[0] == "align"]
+    if not aligns:
+        check(f"{name}/align", False, "no result")
+        return
+    res = aligns[0]
+    ez, ey = model.envelopes(model.cplx(zi, zq), model.cplx(yi, yq))
+    R = model.xcorr(ez, ey)
+    d_star, q, d_int, mu, fail = model.peak_and_fraction(R, RATIO)
+    check(f"{name}/fail", res["fail"] == int(fail), f"{res['fail']} vs {fail}")
+    check(f"{name}/d_int", res["d_int"] == d_int, f"{res['d_int']} vs {d_int} (true {delay})")
+    check(f"{name}/mu", res["mu"] == mu, f"{res['mu']} vs {mu}")
+    _, h_model = model.farrow_coefs(mu)
+    check(f"{name}/farrow_coefs", all(abs(a - b) <= 1 for a, b in zip(res["h"], h_model)),
+          f"{res['h']} vs {list(h_model)}")
+    check(f"{name}/cycles", res["cycles"] <= ALIGN_BUDGET, f"{res['cycles']} cycles")
+    y1i, y1q, _ = check_fit(name, res, zi, zq, yi, yq, model.FIT_WINDOW)
+    reads = [i for i, f in enumerate(out) if f[0] == "read_end"]
+    first_read = out[:reads[0] + 1] if reads else out
+    check_pairs(name, first_read, 8, 7680, zi, zq, y1i, y1q, res)
+
+    if verify:
+        vi, vq, wi, wq = vz
+        valigns = aligns[1:]
+        check(f"{name}/verify_align", len(valigns) == 1 and valigns[0]["fail"] == 0)
+        if valigns:
+            vres = valigns[0]
+            check(f"{name}/verify_keeps_delay", vres["d_int"] == res["d_int"] and vres["h"] == res["h"])
+            # The verify window and its Farrow taps run past the 2,049 captured
+            # samples, where the buffers read as zero
+            lim = 3 * VERIFY_BEATS
+            pad = np.zeros(SAMPLES - lim, np.int64)
+            vi, vq, wi, wq = (np.r_[a[:lim], pad] for a in (vi, vq, wi, wq))
+            y1i_v, y1q_v = farrow_spec(wi, wq, vres["d_int"], vres["h"], np.arange(SAMPLES))
+            G, d = model.gain_dc(model.cplx(vi, vq), model.cplx(y1i_v, y1q_v), slice(8, 2056))
+            g_hw = complex(*vres["g"]) / 65536
+            check(f"{name}/verify_gain", abs(g_hw - G) < TOL * abs(G), f"{g_hw} vs {G}")
+            check(f"{name}/verify_dc", abs(complex(*vres["d"]) - d) <= max(TOL * abs(d), 1.0),
+                  f"{vres['d']} vs {d}")
+            second = out[reads[0] + 1:]
+            check_pairs(name + "_verify", second, 0, 2040, vi, vq, y1i_v, y1q_v, vres)
+
+
+def discard_case(name, rng, beats, clip_max, low_power, tx_off=(), obs_off=(), clip_at=(),
+                 noise=3.0, gain=1.0):
+    zi, zq, yi, yq = make_pair(rng, 5, gain, (0, 0), noise)
+    for s in clip_at:
+        yi[s] = 8191 if s % 2 else -8192
+    tv = np.ones(beats, int)
+    ov = np.ones(beats, int)
+    for w in tx_off:
+        tv[w] = 0
+    for w in obs_off:
+        ov[w] = 0
+    stim = os.path.join(BUILD, f"{name}.stim")
+    write_stim(stim, zi, zq, yi, yq, beats, tv, ov)
+    out = simulate(name, [f"cap {beats} {clip_max} {low_power} {stim}", f"dump {beats}"])
+    exp = discard_rule(zi, zq, yi, yq, beats, tv, ov, clip_max, low_power)
+    caps = [f for f in out if f[0] == "cap"]
+    got = (int(caps[0][1]), int(caps[0][2])) if caps else None
+    check(f"{name}/reason", got == exp, f"{got} vs {exp}")
+    zw, yw = expected_words(zi, zq, yi, yq, beats)
+    mem = {(int(f[1]), int(f[2])): int(f[3], 16) for f in out if f[0] == "mem"}
+    bad = sum(mem.get((0, w)) != zw[w] or mem.get((1, w)) != yw[w] for w in range(beats))
+    check(f"{name}/buffers", bad == 0, f"{bad} words")
+    return exp
+
+
+def fail_case(name, rng):
+    zi, zq, _, _ = make_pair(rng, 0, 1.0, (0, 0), 1.0)
+    yi = np.clip(np.round(rng.standard_normal(SAMPLES) * 1500), -8192, 8191).astype(np.int64)
+    yq = np.clip(np.round(rng.standard_normal(SAMPLES) * 1500), -8192, 8191).astype(np.int64)
+    stim = os.path.join(BUILD, f"{name}.stim")
+    write_stim(stim, zi, zq, yi, yq, BEATS)
+    out = simulate(name, [f"cap {BEATS} 8193 0 {stim}", f"align 0 {RATIO}"])
+    aligns = [parse_align(f) for f in out if f[0] == "align"]
+    ez, ey = model.envelopes(model.cplx(zi, zq), model.cplx(yi, yq))
+    _, _, d_int, mu, fail = model.peak_and_fraction(model.xcorr(ez, ey), RATIO)
+    check(f"{name}/model_fails", fail)
+    check(f"{name}/fail", bool(aligns) and aligns[0]["fail"] == 1)
+
+
+def main():
+    if not build():
+        print("0 passed, 1 failed")
+        return 1
+    rng = np.random.default_rng(20240611)
+    alignment_case("delay0", rng, 0.3, 0.9 + 0.2j, (40, -25), 2.0, dump=True)
+    alignment_case("delay17_half", rng, 17.5, 1.1 - 0.3j, (-120, 60), 2.0, verify=True)
+    alignment_case("delay255", rng, 255.25, 0.7 + 0.1j, (10, 300), 3.0)
+    alignment_case("delay100_int", rng, 100.0, 1.0, (0, 0), 1.0)
+    alignment_case("delay42_low_gain", rng, 42.8, 0.3 - 0.2j, (5, 5), 2.0)
+    discard_case("keep", rng, BEATS, 20, 100)
+    discard_case("tdd", rng, BEATS, 20, 0, tx_off=(1500,), obs_off=(2000,))
+    discard_case("obs", rng, BEATS, 20, 0, obs_off=(700,), tx_off=(701,))
+    discard_case("same_beat", rng, 683, 20, 0, obs_off=(300,), tx_off=(300,))
+    discard_case("clip", rng, BEATS, 3, 0, clip_at=(10, 20, 30, 40, 50), obs_off=(2500,))
+    discard_case("clip_limit", rng, BEATS, 5, 0, clip_at=(10, 20, 30, 40, 50))
+    discard_case("low_power", rng, BEATS, 20, 1 << 27, noise=1.0)
+    discard_case("verify_short", rng, VERIFY_BEATS, 20, 0)
+    fail_case("uncorrelated", rng)
+    print(f"{results['passed']} passed, {results['failed']} failed")
+    return 0 if results["failed"] == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
