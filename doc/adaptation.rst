@@ -45,7 +45,7 @@ Iteration
      - 8 tables x 65 points, clamp, shadow write
      - 2,000
    * - verify before
-     - capture of ``x`` and ``y``, gain and DC, error over 2,048 samples
+     - capture of 776 beats of ``x`` and ``y``, gain and DC, error over 2,048 samples
      - 11,000
    * - commit
      - swap at beat counter plus ``COMMIT_LEAD``
@@ -92,7 +92,8 @@ A capture is discarded, and the counter of its first reason incremented, when:
    * - clipping
      - more than ``CLIP_MAX`` feedback samples have I or Q at -8192 or 8191
    * - low power
-     - ``(sum of |z|^2 over the 8,193 samples) >> 13`` is below ``LOW_POWER``
+     - the mean ``|z|^2`` is below ``LOW_POWER``, taken as the sum over the
+       capture shifted right by 13 (main capture) or 11 (verify capture)
 
 A discarded capture is retried after ``HOLDOFF`` cycles, at most ``RETRIES``
 times in all, after which the chain is marked skipped for this round.
@@ -128,7 +129,8 @@ Farrow interpolator
 ~~~~~~~~~~~~~~~~~~~
 
 ``y'(n)`` estimates ``y(n + D)`` by four-tap cubic Lagrange interpolation over
-``y(n + D_int + k)``, ``k = -1 .. 2``. The coefficients are computed once per
+``y(n + D_int + k)``, ``k = -1 .. 2``. Samples outside the capture read as
+zero. The coefficients are computed once per
 capture from ``mu`` (``t = mu / 2^16``):
 
 .. list-table::
@@ -161,7 +163,8 @@ reader needs ``1/G``, which is held as ``W`` with 18-bit parts and a shift
 ``S``, so that ``W·2^-S`` estimates ``1/G``, with ``S`` chosen so the
 larger part of ``W`` lies in [2^15, 2^16). The three values are computed
 with the shared divider and are checked against a float64 fit of the same
-samples (relative error below 2^-12).
+samples (relative error below 2^-12, and for ``d`` at most one count where
+that is larger).
 
 Aligned reader
 ~~~~~~~~~~~~~~
@@ -232,10 +235,14 @@ Q4.14 and saturated. They become current only when their swap is requested,
 and the previous current vector is kept for rollback. A stop before the
 commit discards them.
 
-Accuracy: the first solve agrees with a float64 solution of the same loaded
-system to within 2^-10 relative norm error for condition numbers up to 1e4,
-and the refined solution with the unloaded float64 solution to -60 dB for
-condition numbers up to 1e6.
+Accuracy: the first solve agrees with a float64 solution of the same scaled
+and loaded system to within ``kappa·2^-15`` relative norm error, where
+``kappa`` is the condition number of that system, because the 18-bit
+mantissas of ``A`` alone allow about ``kappa·2^-17``. The refined solution
+agrees with the unloaded float64 solution to -60 dB for condition numbers up
+to 1e6. The refinement stops early when ``r^H·z`` has fallen below
+``REFINE_THRESHOLD·2^-32`` times its value at ``x0``. A diagonal entry of ``A``
+that is zero or negative before loading counts as a pivot failure.
 
 Table generator
 ---------------
@@ -260,7 +267,8 @@ Commit, verify and decide
 
 The swap is requested at the beat counter plus ``COMMIT_LEAD`` (at most 256)
 under the capture hold rule of the design description. The verify captures
-store ``x`` and ``y`` for 2,048 samples each, align them with the integer
+store ``x`` and ``y`` for 776 beats each (enough for the 2,048-sample window
+``n = 8 .. 2055`` at the longest delay), align them with the integer
 delay and fraction of the main capture, fit gain and DC, and form
 ``E = sum |ỹ(n) - x(n)|^2`` and ``X = sum |x(n)|^2``. With ``E_old, X_old``
 from the capture before the commit and ``E_new, X_new`` after it, the unit

@@ -1,0 +1,340 @@
+#!/usr/bin/env python3
+"""Build and run the sbd_solver unit bench against exact accumulators and float64 solutions."""
+import argparse
+import math
+import os
+import subprocess
+import sys
+
+import numpy as np
+import scipy.linalg
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+HERE = os.path.join(ROOT, "dv", "unit", "solver")
+BUILD = os.path.join(ROOT, "build", "solver")
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+import sbd_adapt_model as model  # noqa: E402
+
+RTL = ["sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_ram_1r1w.v", "sbd_solver_mac.v",
+       "sbd_solver_load.v", "sbd_solver.v"]
+N = 24
+ENTRIES = N * (N + 1) // 2
+FIELD = 96
+COEF_W = 18
+ACC_SCALE = 2.0 ** 44
+MAX_SOLVE_CYCLES = 7000
+REFINED_TARGET_DB = -60.0
+MASKED_DIAG = 7680 << 30
+
+
+# Stimulus
+
+def integer_hermitian(M):
+    A = np.round(M.real) + 1j * np.round(M.imag)
+    upper = np.triu(A, 1)
+    return upper + upper.conj().T + np.diag(np.diag(A).real)
+
+
+def system(kappa, seed, column_shifts=True):
+    """Exact A and b as the correlator holds them, with uneven column powers."""
+    rng = np.random.default_rng(seed)
+    M = model.cond_matrix(kappa, seed)
+    shifts = rng.integers(0, 7, N) if column_shifts else np.zeros(N, int)
+    d = 2.0 ** -shifts
+    A = integer_hermitian(ACC_SCALE * d[:, None] * M * d[None, :])
+    x = (rng.standard_normal(N) + 1j * rng.standard_normal(N)) * 0.05 / d
+    b = A @ x
+    return A, np.round(b.real) + 1j * np.round(b.imag)
+
+
+def review_system():
+    A = integer_hermitian(ACC_SCALE * model.review_matrix())
+    b = np.zeros(N, complex)
+    b[0], b[1], b[5] = 2.0 ** 30, -2.0 ** 30, 3 * 2.0 ** 40
+    return A, b
+
+
+def masked_system(seed):
+    """Two masked tables: rows and columns 6..11 as the correlator leaves them."""
+    A, b = system(1e2, seed)
+    for col in range(6, 12):
+        A[col, :] = 0
+        A[:, col] = 0
+        A[col, col] = MASKED_DIAG
+        b[col] = 0
+    return A, b
+
+
+def random_coef(rng):
+    coef = rng.integers(-60000, 60001, N) + 1j * rng.integers(-60000, 60001, N)
+    coef[0] = 16384
+    return coef
+
+
+def to_twos(value, width):
+    value = int(value)
+    if not -(1 << (width - 1)) <= value < (1 << (width - 1)):
+        raise ValueError("value out of range")
+    return value & ((1 << width) - 1)
+
+
+def acc_words(A, b):
+    words = []
+    for row in range(N):
+        for col in range(row, N):
+            words.append(A[row, col])
+    words.extend(b)
+    out = []
+    for value in words:
+        part_i = to_twos(value.real, FIELD)
+        part_q = to_twos(value.imag, FIELD)
+        out.append("%024x%024x" % (part_q, part_i))
+    return out
+
+
+def coef_hex(coef):
+    word = 0
+    for column, value in enumerate(coef):
+        word |= ((to_twos(value.imag, COEF_W) << COEF_W) | to_twos(value.real, COEF_W)) << (2 * COEF_W * column)
+    return "%0216x" % word
+
+
+def make_cases(seed):
+    rng = np.random.default_rng(seed)
+    cases = []
+
+    def add(name, A, b, loading, steps=0, expect_fail=False, first_check=True):
+        cases.append(dict(name=name, A=A, b=b, loading=loading, mu=int(rng.integers(4096, 32769)),
+                          steps=steps, coef=random_coef(rng), expect_fail=expect_fail,
+                          first_check=first_check))
+
+    for number in range(3):
+        add("kappa 1e2 #%d" % number, *system(1e2, 10 + number), loading=number)
+    for number in range(3):
+        add("kappa 1e4 #%d" % number, *system(1e4, 20 + number), loading=number)
+    add("masked tables", *masked_system(30), loading=2)
+    add("review matrix, loading 16", *review_system(), loading=16)
+    add("kappa 1e6, loading 64, residual", *system(1e6, 40), loading=64, steps=4, first_check=False)
+    add("kappa 1e4, residual", *system(1e4, 41), loading=1, steps=1)
+    add("kappa 1e2, residual", *system(1e2, 42), loading=0, steps=1)
+    zero = np.zeros((N, N), complex)
+    add("all zero", zero, np.zeros(N, complex), loading=8, expect_fail=True)
+    add("review matrix, no loading", *review_system(), loading=0, expect_fail=None, first_check=False)
+    negative = system(1e2, 50)[0]
+    negative[3, 3] = -negative[3, 3]
+    add("negative diagonal", negative, np.ones(N, complex), loading=4, expect_fail=True)
+    add("mu full scale", *system(1e2, 51), loading=0)
+    cases[-1]["mu"] = 32768
+    return cases
+
+
+def write_stim(path, cases):
+    with open(path, "w") as handle:
+        handle.write("%d\n" % len(cases))
+        for case in cases:
+            handle.write("%d %d %d\n" % (case["loading"], case["mu"], case["steps"]))
+            handle.write(coef_hex(case["coef"]) + "\n")
+            for word in acc_words(case["A"], case["b"]):
+                handle.write(word + "\n")
+
+
+# Build and run
+
+def build(sources, obj, build_dir):
+    top = "tb_sbd_solver"
+    cmd = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2",
+           "-Wno-fatal", "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
+           "--top-module", top, "--Mdir", obj, "-o", top] + sources
+    log = os.path.join(build_dir, "build.log")
+    with open(log, "w") as handle:
+        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=build_dir)
+    if result.returncode != 0:
+        print(open(log).read()[-3000:])
+        raise SystemExit("build failed, see %s" % log)
+    return os.path.join(obj, top)
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def parse_log(path):
+    runs, sols, coefs, vecs, timeouts = {}, {}, {}, {}, set()
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            number = int(fields[1])
+            if fields[0] == "D":
+                runs[number] = dict(cycles=int(fields[2]), fail=int(fields[3]), requests=int(fields[4]))
+            elif fields[0] == "S":
+                word = int(fields[3], 16)
+                sols.setdefault(number, {})[int(fields[2])] = (
+                    signed(word & ((1 << 28) - 1), 28), signed((word >> 28) & ((1 << 28) - 1), 28),
+                    (word >> 56) & 63)
+            elif fields[0] == "C":
+                word = int(fields[2], 16)
+                coefs[number] = [complex(signed((word >> (36 * j)) & 0x3FFFF, 18),
+                                         signed((word >> (36 * j + 18)) & 0x3FFFF, 18)) for j in range(N)]
+            elif fields[0] == "V":
+                op, frac, index, word = int(fields[2]), int(fields[3]), int(fields[4]), int(fields[5], 16)
+                vecs.setdefault(number, {})[index] = (op, frac, signed(word & ((1 << 35) - 1), 35),
+                                                      signed(word >> 35, 35))
+            elif fields[0] == "T":
+                timeouts.add(number)
+    return runs, sols, coefs, vecs, timeouts
+
+
+# Checks
+
+def exact_value(sol):
+    """Read-back entry as (I, Q, E): value = mantissa 2^-E."""
+    return complex(sol[0] * 2.0 ** -sol[2], sol[1] * 2.0 ** -sol[2])
+
+
+def pending_exact(c, mant, exponent, mu):
+    """floor(c - mu mant 2^-(E+1) + 1/2), saturated, in integers."""
+    num = c * (1 << (exponent + 1)) - mu * mant + (1 << exponent)
+    return int(np.clip(num >> (exponent + 1), -(1 << 17), (1 << 17) - 1))
+
+
+def quantised_reference(A, b, loading):
+    """float64 solution of the 18-bit scaled system the solver factors."""
+    s = model.diagonal_scale(A)
+    M = s[:, None] * A * s[None, :]
+    Mq = (np.round(M.real * 2 ** 15) + 1j * np.round(M.imag * 2 ** 15)) * 2.0 ** -15
+    Mq = Mq + loading * 2.0 ** -15 * np.eye(N)
+    return s * scipy.linalg.solve(Mq, s * b, assume_a="her")
+
+
+def rel_err(got, want):
+    return np.linalg.norm(got - want) / np.linalg.norm(want)
+
+
+def check_case(case, run, sols, coef_pending, vecs):
+    errors, notes = [], []
+    if run is None:
+        return ["no done"], notes
+    if case["expect_fail"]:
+        if not run["fail"]:
+            errors.append("pivot_fail expected")
+        return errors, notes
+    if case["expect_fail"] is None and run["fail"]:
+        notes.append("pivot_fail (the rounded matrix is singular)")
+        return errors, notes
+    if run["fail"]:
+        return ["unexpected pivot_fail"], notes
+    if run["cycles"] > MAX_SOLVE_CYCLES + (1500 if case["steps"] else 0):
+        errors.append("took %d cycles" % run["cycles"])
+
+    A, b, loading = case["A"], case["b"], case["loading"]
+    dc = np.array([exact_value(sols[j]) for j in range(N)])
+    x0 = np.array([exact_value(sols[32 + j]) for j in range(N)])
+    ref = model.solve_reference(A, b, loading)
+    err = rel_err(x0, ref)
+    err_q = rel_err(x0, quantised_reference(A, b, loading))
+    unloaded = scipy.linalg.solve(A, b, assume_a="her") if np.linalg.cond(A) < 1e12 else None
+    note = "first solve %.1f dB (2^%.1f) vs loaded float64, 2^%.1f vs 18-bit system" % (
+        20 * math.log10(err), math.log2(err), math.log2(err_q))
+    if unloaded is not None:
+        note += ", %.1f dB vs unloaded" % (20 * math.log10(rel_err(x0, unloaded)))
+    notes.append(note + ", %d cycles" % run["cycles"])
+    scale = model.diagonal_scale(A)
+    loaded = scale[:, None] * np.asarray(A, complex) * scale[None, :] + loading * 2.0 ** -15 * np.eye(N)
+    limit = np.linalg.cond(loaded) * 2.0 ** -15
+    if case["first_check"] and err > limit:
+        errors.append("first solve error 2^%.1f above kappa*2^-15 = 2^%.1f"
+                      % (math.log2(err), math.log2(limit)))
+    if not np.array_equal(dc, x0):
+        errors.append("dc differs from x0 without refinement")
+
+    # Damped update from the read-back dc
+    for j in range(N):
+        mant_i, mant_q, exponent = sols[j]
+        want = complex(pending_exact(int(case["coef"][j].real), mant_i, exponent, case["mu"]),
+                       pending_exact(int(case["coef"][j].imag), mant_q, exponent, case["mu"]))
+        if coef_pending[j] != want:
+            errors.append("coef %d: got %s, want %s" % (j, coef_pending[j], want))
+            break
+
+    # Correlator hand-off of x0 for the residual
+    if case["steps"]:
+        if run["requests"] != 1 or len(vecs) != N:
+            errors.append("%d correlator requests" % run["requests"])
+            return errors, notes
+        op, frac = vecs[0][0], vecs[0][1]
+        if op != 2:
+            errors.append("correlator op %d" % op)
+        V = []
+        for j in range(N):
+            _, _, v_i, v_q = vecs[j]
+            mant_i, mant_q, exponent = sols[32 + j]
+            for got, mant in ((v_i, mant_i), (v_q, mant_q)):
+                shift = frac - exponent
+                want = mant << shift if shift >= 0 else (mant + (1 << (-shift - 1))) >> -shift
+                if got != want:
+                    errors.append("V_%d = %d, want %d for F = %d" % (j, got, want, frac))
+            V.append((v_i, v_q))
+        # Exact residual the correlator returns
+        Ai = [[(int(A[i, j].real), int(A[i, j].imag)) for j in range(N)] for i in range(N)]
+        res2 = ref2 = 0
+        for i in range(N):
+            r_i = int(b[i].real) << frac
+            r_q = int(b[i].imag) << frac
+            ref2 += r_i * r_i + r_q * r_q
+            for j in range(N):
+                a_i, a_q = Ai[i][j]
+                r_i -= a_i * V[j][0] - a_q * V[j][1]
+                r_q -= a_i * V[j][1] + a_q * V[j][0]
+            res2 += r_i * r_i + r_q * r_q
+        notes.append("exact residual of x0: %.1f dB of |b| (F = %d)" % (
+            10 * math.log10(max(res2, 1) / ref2), frac))
+    return errors, notes
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"), help="folder of the RTL under test")
+    parser.add_argument("--build", default=BUILD, help="build folder")
+    args = parser.parse_args()
+    os.makedirs(args.build, exist_ok=True)
+
+    sources = [os.path.join(args.rtl, name) for name in RTL]
+    sources += [os.path.join(ROOT, "dv", "checkers", "sbd_solver_checker.sv"),
+                os.path.join(HERE, "tb_sbd_solver.sv")]
+    cases = make_cases(args.seed)
+    stim = os.path.join(args.build, "stim.txt")
+    log = os.path.join(args.build, "results.txt")
+    write_stim(stim, cases)
+    binary = build(sources, os.path.join(args.build, "obj"), args.build)
+    result = subprocess.run([binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed,
+                             "+stim=" + stim, "+out=" + log], capture_output=True, text=True,
+                            cwd=args.build)
+    passed = failed = 0
+    if result.returncode != 0 or "%Error" in result.stdout + result.stderr:
+        print("simulation failed:\n" + result.stdout[-3000:] + result.stderr[-3000:])
+        failed += 1
+
+    runs, sols, coefs, vecs, timeouts = parse_log(log) if os.path.exists(log) else ({}, {}, {}, {}, set())
+    for number, case in enumerate(cases):
+        if number in timeouts:
+            errors, notes = ["timed out"], []
+        else:
+            errors, notes = check_case(case, runs.get(number), sols.get(number, {}),
+                                       coefs.get(number), vecs.get(number, {}))
+        print("%-4s %s" % ("ok" if not errors else "FAIL", case["name"]))
+        for line in notes + errors:
+            print("     " + line)
+        if errors:
+            failed += 1
+        else:
+            passed += 1
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,183 @@
+// Unit bench of sbd_solver: plays the correlation engine from a stimulus file and logs the results
+module tb_sbd_solver;
+
+  localparam real HALF_PERIOD = 1.526;
+  localparam int N = 24;
+  localparam int ACC_WORDS = 512;
+  localparam int MAX_CYCLES = 20000;
+  localparam int CORR_CYCLES = 200;
+  localparam int COEF_BUS_W = 864;
+
+  logic                  clk;
+  logic                  rst_n = 1'b0;
+  logic                  start = 1'b0;
+  logic [           7:0] loading;
+  logic [          15:0] mu;
+  logic [           4:0] refine_steps;
+  logic [          31:0] refine_thresh = 32'd0;
+  logic [COEF_BUS_W-1:0] coef;
+  logic [COEF_BUS_W-1:0] coef_pending;
+  logic                  busy;
+  logic                  done;
+  logic                  pivot_fail;
+  logic [          15:0] unrefined_err;
+  logic                  acc_rd_en;
+  logic [           8:0] acc_rd_addr;
+  logic [         191:0] acc_rd_data;
+  logic                  corr_start;
+  logic [           1:0] corr_op;
+  logic                  corr_done = 1'b0;
+  logic [           4:0] vec_addr = 5'd0;
+  logic [          69:0] vec_data;
+  logic [           5:0] vec_frac;
+  logic [           5:0] sol_rd_addr = 6'd0;
+  logic [          63:0] sol_rd_data;
+
+  logic [         191:0] acc_mem               [ACC_WORDS];
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  sbd_solver u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .loading      (loading),
+      .mu           (mu),
+      .refine_steps (refine_steps),
+      .refine_thresh(refine_thresh),
+      .coef         (coef),
+      .coef_pending (coef_pending),
+      .busy         (busy),
+      .done         (done),
+      .pivot_fail   (pivot_fail),
+      .unrefined_err(unrefined_err),
+      .acc_rd_en    (acc_rd_en),
+      .acc_rd_addr  (acc_rd_addr),
+      .acc_rd_data  (acc_rd_data),
+      .corr_start   (corr_start),
+      .corr_op      (corr_op),
+      .corr_done    (corr_done),
+      .vec_addr     (vec_addr),
+      .vec_data     (vec_data),
+      .vec_frac     (vec_frac),
+      .sol_rd_addr  (sol_rd_addr),
+      .sol_rd_data  (sol_rd_data)
+  );
+
+  bind sbd_solver sbd_solver_checker u_checker (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .busy      (busy),
+      .done      (done),
+      .pivot_fail(pivot_fail),
+      .corr_start(corr_start),
+      .corr_done (corr_done),
+      .acc_rd_en (acc_rd_en),
+      .ram_wr_en (ram_wr_en)
+  );
+
+  // Correlator readback, data in the next cycle
+  always @(posedge clk) begin
+    if (acc_rd_en) begin
+      acc_rd_data <= acc_mem[acc_rd_addr];
+    end
+  end
+
+  int out_fd;
+  int case_num;
+  int corr_requests;
+
+  // Correlator operation: collect V, then answer after a while
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && corr_start) begin
+        corr_requests++;
+        #0.1;
+        for (int j = 0; j < N; j++) begin
+          vec_addr = 5'(j);
+          #0.1;
+          $fwrite(out_fd, "V %0d %0d %0d %0d %018h\n", case_num, corr_op, vec_frac, j, vec_data);
+        end
+        repeat (CORR_CYCLES) @(posedge clk);
+        corr_done <= 1'b1;
+        @(posedge clk);
+        corr_done <= 1'b0;
+      end
+    end
+  end
+
+  initial begin
+    string stim_path;
+    string out_path;
+    int stim_fd;
+    int fields;
+    int cases;
+    int load_value;
+    int mu_value;
+    int steps_value;
+    int cycles;
+    logic [191:0] word;
+
+    if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("out=%s", out_path)) begin
+      $fatal(1, "usage: +stim=FILE +out=FILE");
+    end
+    stim_fd = $fopen(stim_path, "r");
+    out_fd  = $fopen(out_path, "w");
+    if (stim_fd == 0 || out_fd == 0) begin
+      $fatal(1, "cannot open %s or %s", stim_path, out_path);
+    end
+
+    fields = $fscanf(stim_fd, "%d\n", cases);
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    for (case_num = 0; case_num < cases; case_num++) begin
+      fields = $fscanf(stim_fd, "%d %d %d\n", load_value, mu_value, steps_value);
+      fields = $fscanf(stim_fd, "%h\n", coef);
+      for (int a = 0; a < ACC_WORDS; a++) begin
+        acc_mem[a] = '0;
+      end
+      for (int a = 0; a < 324; a++) begin
+        fields = $fscanf(stim_fd, "%h\n", word);
+        acc_mem[a] = word;
+      end
+      loading      <= 8'(load_value);
+      mu           <= 16'(mu_value);
+      refine_steps <= 5'(steps_value);
+      corr_requests = 0;
+      @(posedge clk);
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+      cycles = 1;
+      while (!done && cycles < MAX_CYCLES) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (!done) begin
+        $fwrite(out_fd, "T %0d\n", case_num);
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+        continue;
+      end
+      $fwrite(out_fd, "D %0d %0d %0d %0d\n", case_num, cycles, pivot_fail, corr_requests);
+      for (int a = 0; a < 64; a++) begin
+        sol_rd_addr = 6'(a);
+        #0.1;
+        $fwrite(out_fd, "S %0d %0d %016h\n", case_num, a, sol_rd_data);
+      end
+      $fwrite(out_fd, "C %0d %0216h\n", case_num, coef_pending);
+      repeat (4) @(posedge clk);
+    end
+    $fclose(out_fd);
+    $finish;
+  end
+
+endmodule
