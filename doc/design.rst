@@ -252,7 +252,10 @@ for the chain under capture, whether requested by software or by the table
 generator, is held until the capture window has passed the actuator output,
 and a capture starts only after any pending swap of its chain has passed.
 Commits of other chains proceed. A held commit is still pending, so table
-writes to that chain stay refused until it has taken place.
+writes to that chain stay refused until it has taken place. A software
+commit for a chain whose iteration has reached generate, and has not yet
+decided, is refused, because the engine writes that chain's shadow bank
+then and a swap would turn it into the active bank.
 
 Verify against the actuator input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,2 @@
++define+SBD_ASAP7_MACROS
+-f rtl/sbd.f
