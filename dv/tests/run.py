@@ -1,0 +1,270 @@
+#!/usr/bin/env python3
+"""Generate the cases with the model, build the testbench and run every case."""
+import argparse
+import fnmatch
+import glob
+import importlib
+import os
+import subprocess
+import sys
+import traceback
+import zlib
+from concurrent.futures import ProcessPoolExecutor
+
+import numpy as np
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TESTS = os.path.join(ROOT, "dv", "tests")
+CASES = os.path.join(ROOT, "build", "cases")
+sys.path[:0] = [os.path.join(ROOT, "dv", "model"), TESTS]
+
+SIM_TIMEOUT = 900
+
+
+def case_modules():
+    for path in sorted(glob.glob(os.path.join(TESTS, "cases_*.py"))):
+        yield importlib.import_module(os.path.basename(path)[:-3])
+
+
+def all_cases():
+    cases = {}
+    for module in case_modules():
+        for name, builder in module.CASES:
+            if name in cases:
+                raise SystemExit(f"case {name} defined twice")
+            cases[name] = builder
+    return cases
+
+
+def case_seed(name):
+    return zlib.crc32(name.encode()) % 1000000 + 1
+
+
+def known_failures():
+    path = os.path.join(TESTS, "known_failures.txt")
+    names = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    names[name] = reason.strip()
+    return names
+
+
+# Case files
+
+def beat_lines(data):
+    """Hex text of (N, 4, 3, 2) samples, one line per cycle, chain 3 first."""
+    data = np.asarray(data, dtype=np.int64) & 0xFFFF
+    words = (data[..., 1] << 16) | data[..., 0]
+    return [" ".join("%08x%08x%08x" % (chain[2], chain[1], chain[0]) for chain in row[::-1])
+            for row in words.tolist()]
+
+
+def valid_digits(valid):
+    weights = 1 << np.arange(valid.shape[1])
+    return ["%x" % value for value in (np.asarray(valid, dtype=np.int64) @ weights).tolist()]
+
+
+def write_case(name, builder):
+    from sbd_model import SbdModel
+
+    tvalid, tdata, cmds, bounds = builder()
+    tvalid = np.asarray(tvalid, dtype=bool)
+    tdata = np.asarray(tdata, dtype=np.int64)
+    cycles = len(tvalid)
+
+    # A read may carry a compare mask as a fourth field, which the model never sees
+    model_cmds = []
+    masks = []
+    for command in cmds:
+        if command[0] == "R" and len(command) > 3:
+            masks.append(command[3])
+            command = command[:3]
+        else:
+            masks.append(0xFFFFFFFF)
+        model_cmds.append(tuple(command))
+
+    result = SbdModel().run(tvalid, tdata, model_cmds)
+
+    folder = os.path.join(CASES, name)
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, "stim.hex"), "w") as handle:
+        for valid, beats in zip(valid_digits(tvalid), beat_lines(tdata)):
+            handle.write(f"{valid} {beats}\n")
+
+    dac_valid = np.asarray(result["dac_valid"], dtype=bool)
+    irq = np.asarray(result["irq"], dtype=np.int64)
+    with open(os.path.join(folder, "expect.hex"), "w") as handle:
+        for valid, line_irq, beats in zip(valid_digits(dac_valid), irq.tolist(),
+                                          beat_lines(result["dac_data"])):
+            handle.write(f"{valid} {line_irq} {beats}\n")
+
+    with open(os.path.join(folder, "cmds.txt"), "w") as handle:
+        for command, mask, answer in zip(model_cmds, masks, result["apb"]):
+            kind, cycle = command[0], command[1]
+            if kind == "RST":
+                handle.write(f"RST {cycle} {command[2]}\n")
+                continue
+            rdata, slverr = answer
+            if kind == "W":
+                strb = command[4] if len(command) > 4 else 0xF
+                handle.write(f"W {cycle} {command[2]:04x} {command[3] & 0xFFFFFFFF:08x} "
+                             f"{strb:x} {int(slverr)}\n")
+            else:
+                if rdata is None:
+                    rdata, mask = 0, 0
+                handle.write(f"R {cycle} {command[2]:04x} {int(rdata) & 0xFFFFFFFF:08x} "
+                             f"{mask:08x} {int(slverr)}\n")
+        for chain, threshold in bounds:
+            handle.write(f"BOUND {chain} {threshold:04x}\n")
+
+    with open(os.path.join(folder, "meta.txt"), "w") as handle:
+        handle.write(f"cycles {cycles}\n")
+        handle.write(f"seed {case_seed(name)}\n")
+        if builder.__doc__:
+            handle.write(f"# {builder.__doc__.strip()}\n")
+
+
+def generate(item):
+    name, builder = item
+    try:
+        write_case(name, builder)
+        return name, None
+    except Exception:
+        return name, "model: " + traceback.format_exc().strip().splitlines()[-1]
+
+
+# Testbench build
+
+def build(macros):
+    folder = os.path.join(ROOT, "build", "tb_asap7" if macros else "tb")
+    binary = os.path.join(folder, "obj", "Vtb_top")
+    sources = ["-f", "rtl/sbd_asap7.f" if macros else "rtl/sbd.f"]
+    if macros:
+        sources += sorted(glob.glob("dv/macros/*.v", root_dir=ROOT))
+    sources += sorted(glob.glob("dv/checkers/*.sv", root_dir=ROOT))
+    sources += ["dv/tb/tb_obs_source.sv", "dv/tb/tb_top.sv"]
+    # The generated C++ is large: -O0 builds it about eight times faster than
+    # the default and the cases still run in seconds
+    command = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2",
+               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+               "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "tb_top",
+               "--Mdir", os.path.relpath(os.path.join(folder, "obj"), ROOT), "-Irtl"] + sources
+
+    # Rebuild when a source is newer than the binary or the command changed
+    stamp = os.path.join(folder, "command.txt")
+    inputs = glob.glob("rtl/*", root_dir=ROOT) + sources[2:]
+    if os.path.exists(binary) and os.path.exists(stamp):
+        with open(stamp) as handle:
+            same = handle.read() == " ".join(command)
+        newest = max(os.path.getmtime(os.path.join(ROOT, path)) for path in inputs)
+        if same and newest < os.path.getmtime(binary):
+            return binary
+
+    os.makedirs(folder, exist_ok=True)
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    with open(os.path.join(folder, "build.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode != 0 or not os.path.exists(binary):
+        errors = [line for line in (result.stdout + result.stderr).splitlines()
+                  if "%Error" in line or "error:" in line]
+        print("BUILD ERROR")
+        print("\n".join(errors[:20]))
+        return None
+    with open(stamp, "w") as handle:
+        handle.write(" ".join(command))
+    return binary
+
+
+# Simulation
+
+def simulate(item):
+    name, binary = item
+    folder = os.path.join(CASES, name)
+    command = [binary, f"+case={folder}", "+verilator+rand+reset+2",
+               f"+verilator+seed+{case_seed(name)}", "+verilator+quiet"]
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                                timeout=SIM_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return name, f"timeout after {SIM_TIMEOUT} s"
+    log = result.stdout + result.stderr
+    with open(os.path.join(folder, "sim.log"), "w") as handle:
+        handle.write(log)
+
+    lines = log.splitlines()
+    if result.returncode == 0 and f"PASS {name}" in lines:
+        return name, None
+    for line in lines:
+        if line.startswith("FAIL "):
+            return name, line.split(" ", 2)[2] if line.count(" ") >= 2 else "failed"
+    for line in lines:
+        if "%Error" in line or "Assertion" in line:
+            return name, line.strip()
+    return name, f"exit code {result.returncode} without a verdict"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", nargs="+", metavar="NAME",
+                        help="case names or shell patterns to run")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--macros", action="store_true",
+                        help="build with the ASAP7 macro models")
+    args = parser.parse_args()
+
+    cases = all_cases()
+    if args.only:
+        cases = {name: builder for name, builder in cases.items()
+                 if any(fnmatch.fnmatchcase(name, pattern) for pattern in args.only)}
+    if not cases:
+        print("no case selected")
+        print("0 passed, 1 failed")
+        return 1
+    expected_fail = known_failures()
+
+    failures = {}
+    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for name, error in pool.map(generate, cases.items()):
+            if error:
+                failures[name] = error
+
+    binary = build(args.macros)
+    if binary is None:
+        for name in cases:
+            failures.setdefault(name, "testbench build failed")
+    else:
+        runnable = [(name, binary) for name in cases if name not in failures]
+        with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+            for name, error in pool.map(simulate, runnable):
+                if error:
+                    failures[name] = error
+
+    passed = failed = expected = 0
+    for name in cases:
+        error = failures.get(name)
+        if name in expected_fail:
+            if error:
+                expected += 1
+                print(f"XFAIL {name} {error}")
+            else:
+                failed += 1
+                print(f"XPASS {name} listed as a known failure: {expected_fail[name]}")
+        elif error:
+            failed += 1
+            print(f"FAIL {name} {error}")
+        else:
+            passed += 1
+            print(f"PASS {name}")
+    if expected:
+        print(f"{expected} known failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
