@@ -304,6 +304,175 @@ RC counters are cleared by a write of any value. An increment in the same
 cycle as the clearing write is counted after the clear. Every counter stops
 at 2^32 - 1.
 
+Adaptation engine registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers belong to the adaptation engine of the adaptation
+description. Chain register 0x34 is ``GAIN_LIMIT`` (RW, reset 24576, unsigned
+Q2.14 limit of ``|G|``, at most 32767).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x040
+     - ``SEQ_CTRL``
+     - RW
+     - 0
+     - ``[1:0]`` mode (0 idle, 1 single iteration, 2 continuous), ``[5:4]`` chain of a single iteration or initialise, ``[11:8]`` chain mask of continuous mode, ``[15:12]`` correlator lane rotation
+   * - 0x044
+     - ``SEQ_CMD``
+     - WO
+     - none
+     - ``[0]`` start, ``[1]`` stop, ``[2]`` initialise, reads return zero
+   * - 0x048
+     - ``SEQ_STATUS``
+     - RO
+     - 0
+     - ``[3:0]`` step, ``[5:4]`` chain, ``[8]`` busy, ``[9]`` stop pending, ``[19:16]`` chains skipped in the last round
+   * - 0x04C
+     - ``SETTLE``
+     - RW
+     - 512
+     - ``[15:0]`` cycles after ``m_obs_sel`` changes
+   * - 0x050
+     - ``RETRY``
+     - RW
+     - 0x04000003
+     - ``[3:0]`` tries of a capture, ``[31:16]`` hold-off cycles between tries
+   * - 0x054
+     - ``CLIP_MAX``
+     - RW
+     - 16
+     - ``[15:0]`` clipped feedback samples allowed in a capture
+   * - 0x058
+     - ``LOW_POWER``
+     - RW
+     - 0x00100000
+     - Lowest mean ``|z|^2`` of a capture (full scale 2^30)
+   * - 0x05C
+     - ``ALIGN_RATIO``
+     - RW
+     - 20
+     - ``[7:0]`` peak-to-mean ratio of the delay search, Q4.4
+   * - 0x060
+     - ``LOADING``
+     - RW
+     - 2
+     - ``[7:0]`` diagonal loading in mantissa steps
+   * - 0x064
+     - ``MU``
+     - RW
+     - 0x8000
+     - ``[15:0]`` update step, Q1.15
+   * - 0x068
+     - ``REFINE``
+     - RW
+     - 12
+     - ``[4:0]`` refinement steps, at most 20
+   * - 0x06C
+     - ``REFINE_THRESHOLD``
+     - RW
+     - 0x100
+     - Early exit threshold of the refinement
+   * - 0x070
+     - ``VERIFY_MARGIN``
+     - RW
+     - 3277
+     - ``[15:0]`` verify margin, Q0.16
+   * - 0x074
+     - ``COMMIT_LEAD``
+     - RW
+     - 64
+     - ``[8:0]`` beats between a commit request and its point, at most 256
+   * - 0x080 to 0x08C
+     - ``DISCARD_TDD``, ``DISCARD_OBS``, ``DISCARD_CLIP``, ``DISCARD_LOWPWR``
+     - RC
+     - 0
+     - Discarded captures by first reason, saturating
+   * - 0x090
+     - ``ALIGN_DELAY``
+     - RO
+     - 0
+     - ``[7:0]`` integer delay, ``[31:16]`` fraction
+   * - 0x094 to 0x0AC
+     - ``GAIN_I``, ``GAIN_Q``, ``DC_I``, ``DC_Q``, ``RECIP_I``, ``RECIP_Q``, ``RECIP_SHIFT``
+     - RO
+     - 0
+     - Alignment results, sign-extended
+   * - 0x0B0 to 0x0BC
+     - ``FARROW0`` to ``FARROW3``
+     - RO
+     - 0
+     - Interpolator taps ``h_-1`` to ``h_2``, sign-extended
+   * - 0x0C0
+     - ``ITER_CYCLES``
+     - RO
+     - 0
+     - Cycles of the last finished iteration, select to decide
+   * - 0x0C4
+     - ``UNREFINED_ERR``
+     - RO
+     - 0
+     - ``[15:0]`` unrefined error of the last solve, Q0.16
+   * - 0x0D0
+     - ``MEM_ADDR``
+     - RW
+     - 0
+     - ``[15:0]`` word index, ``[19:16]`` memory, ``[21:20]`` chain
+   * - 0x0D4
+     - ``MEM_DATA``
+     - RW
+     - none
+     - 32-bit word at ``MEM_ADDR``, which then increments
+
+``MEM_DATA`` reaches the memories below a 32-bit word at a time, lowest word
+first, with sign-extended 18-bit coefficient parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Contents
+     - Words per item
+     - Access
+   * - 0
+     - ``z`` (or ``x``) capture buffer
+     - 3
+     - read while the engine is idle
+   * - 1
+     - ``y`` capture buffer
+     - 3
+     - read while the engine is idle
+   * - 2
+     - Accumulators in the correlation engine readback order
+     - 6
+     - read while the engine is idle
+   * - 3
+     - Current coefficients of the chain
+     - 2
+     - read and write, write refused while an iteration owns the chain
+   * - 4
+     - Previous coefficients of the chain
+     - 2
+     - read
+   * - 5
+     - Pending coefficients
+     - 2
+     - read while the engine is idle
+   * - 6
+     - Solver solution, ``dc`` then ``x0``
+     - 2
+     - read while the engine is idle
+
+The engine adds the interrupt sources ``ITER_DONE`` (bit 16), ``ROLLBACK``
+(17), ``SKIPPED`` (18), ``PIVOT_FAIL`` (19) and ``ALIGN_FAIL`` (20).
+
 Interrupt
 ~~~~~~~~~
 
