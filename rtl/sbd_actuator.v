@@ -231,17 +231,27 @@ module sbd_actuator (
     end
   endgenerate
 
-  reg [1:0] resid_inc_reg;
+  // The count is held back to leave with its beat, so that the residual
+  // and saturation events of one beat reach the registers together.
+  localparam RESID_DELAY = LAST_STAGE - POWER_STAGE;
+
+  reg [1:0] resid_inc_reg[0:RESID_DELAY];
+  integer resid_stage;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      resid_inc_reg <= 2'd0;
+      for (resid_stage = 0; resid_stage <= RESID_DELAY; resid_stage = resid_stage + 1) begin
+        resid_inc_reg[resid_stage] <= 2'd0;
+      end
     end else begin
-      resid_inc_reg <= {1'b0, lane_resid[0]} + {1'b0, lane_resid[1]} + {1'b0, lane_resid[2]};
+      resid_inc_reg[0] <= {1'b0, lane_resid[0]} + {1'b0, lane_resid[1]} + {1'b0, lane_resid[2]};
+      for (resid_stage = 1; resid_stage <= RESID_DELAY; resid_stage = resid_stage + 1) begin
+        resid_inc_reg[resid_stage] <= resid_inc_reg[resid_stage-1];
+      end
     end
   end
 
-  assign resid_inc = resid_inc_reg;
+  assign resid_inc = resid_inc_reg[RESID_DELAY];
 
   // Output register
   wire last_valid = valid_delay_reg[LAST_STAGE];
