@@ -553,7 +553,10 @@ Pulse RAM
 to ``PULSE_DATA`` (read or write, accepted or not) then increments the tap
 field, wrapping from 127 to 0 within the chain. A write answers ``pslverr`` and
 stores nothing while either enable bit of the chain is set or while any
-generator of the chain is busy. Reads are always accepted.
+generator of the chain is busy. A write with partial strobes is refused by
+the general rule and changes nothing, not even the tap field. A write in the
+allocation cycle of a generator is accepted, and that generator plays the
+new tap. Reads are always accepted.
 
 A generator is busy from the cycle after its allocation for 51 cycles. Stage 1
 allocates for block ``j`` (input beats ``2j`` and ``2j + 1``) in cycle
@@ -604,7 +607,7 @@ The commit is pending from cycle ``C + 1`` until the point has passed the
 table read, and ``ACT_STATUS[1]`` reads as clear from cycle ``n + 4``, where
 ``n`` is the name of the beat in which the swap took place. ``ACT_STATUS[0]``
 changes in cycle ``n + 1``. A ``COMMIT`` write while a commit of the chain is
-pending, or with lane 3, answers ``pslverr``. A point more than 2^31 beats
+pending, or with lane 3, answers ``pslverr``. A point 2^31 or more beats
 ahead counts as earlier, so it is taken at once as a late commit.
 
 Reset
