@@ -32,6 +32,8 @@ OPERATORS = [
 
 SKIP = re.compile(r"^\s*(wire|reg|input|output|localparam|parameter|module|integer|genvar|"
                   r"for\s*\(|end|begin|`|\)|\(|assert|cover|always|default)")
+# Reset and clear values are overwritten before use too often to make useful faults
+CLEAR = re.compile(r"<=\s*(\{[^;]*\{1'b0\}\}|\d*'[bdh]0+|0);")
 CONTROL = re.compile(r"if \(|case|valid|busy|pending|enable|_en\b|state|count|first|late|bank|"
                      r"req|ready|slverr|sel|1'b")
 
@@ -42,7 +44,7 @@ def candidates(files):
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
                 code = text.split("//")[0].rstrip()
-                if not code.strip() or SKIP.match(code) or "rst_n" in code:
+                if not code.strip() or SKIP.match(code) or "rst_n" in code or CLEAR.search(code):
                     continue
                 if not ("=" in code or "if (" in code or "?" in code):
                     continue
@@ -51,10 +53,10 @@ def candidates(files):
     return rows
 
 
-def shuffled(lines, count, seed):
+def shuffled(lines, seed):
     with tempfile.NamedTemporaryFile("w", delete=False) as source:
-        source.write((seed + "\n") * 20000)
-    result = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source.name],
+        source.write((seed + "\n") * 200000)
+    result = subprocess.run(["shuf", "--random-source=" + source.name],
                             input="\n".join(lines) + "\n", capture_output=True, text=True,
                             check=True)
     os.unlink(source.name)
@@ -91,12 +93,16 @@ def main():
     new_rows = []
     for kind, count in (("control", args.control), ("data", args.data)):
         keys = [f"{path}:{number}" for path, number, row_kind, _ in pool if row_kind == kind]
-        for key in shuffled(keys, count, args.seed + kind):
+        drawn = 0
+        for key in shuffled(keys, args.seed + kind):
+            if drawn == count:
+                break
             path, number = key.rsplit(":", 1)
             code = next(row[3] for row in pool if row[0] == path and row[1] == int(number))
             mutated = mutate(code, next_id)
             if mutated is None:
                 continue
+            drawn += 1
             new_rows.append([f"m{next_id:02d}", path, number, kind, code.strip(),
                              mutated.strip(), "-", "not run"])
             next_id += 1

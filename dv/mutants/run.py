@@ -36,12 +36,16 @@ def run_one(row):
     with open(target, "w") as handle:
         handle.writelines(lines)
 
-    result = subprocess.run([sys.executable, "dv/tests/run.py", "--only", test],
-                            cwd=copy, capture_output=True, text=True)
+    kind, _, name = test.partition(":")
+    if kind == "unit":
+        command = [sys.executable, f"dv/unit/{name}/run.py"]
+    else:
+        command = [sys.executable, "dv/tests/run.py", "--only", name]
+    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
     log = result.stdout + result.stderr
     with open(os.path.join(copy, "mutant.log"), "w") as handle:
         handle.write(log)
-    if "BUILD ERROR" in log:
+    if "BUILD ERROR" in log or "build failed" in log:
         return "build error"
     return "killed" if result.returncode != 0 else "survived"
 
