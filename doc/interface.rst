@@ -146,7 +146,8 @@ APB
 The APB4 slave answers every transfer with zero wait states: ``pready`` is
 high in the access phase of every transfer, except in reset, and a transfer
 whose setup phase is in the first cycle after reset completes normally. Read
-data is taken in the setup phase. A write takes effect at the rising edge
+data is taken in the setup phase, and ``prdata`` is zero in the access phase
+of a write. A write takes effect at the rising edge
 that ends its access phase. If that access phase is in cycle ``C``, the new
 value is seen by the logic from cycle ``C + 1``. This is called a write at
 ``C`` below.

@@ -295,7 +295,10 @@ module tb_top;
                           s_apb_pslverr);
       mismatch(cycle, message);
     end
-    if (command.kind != KIND_READ) return;
+    if (command.kind != KIND_READ) begin
+      if (s_apb_prdata !== 32'h0) mismatch(cycle, $sformatf("prdata %h on write", s_apb_prdata));
+      return;
+    end
 
     if ((s_apb_prdata & command.mask) !== (command.data & command.mask)) begin
       message = $sformatf("read %h exp %h obs %h mask %h", command.addr, command.data, s_apb_prdata,
