@@ -208,6 +208,30 @@ def simulate(item):
     return name, f"exit code {result.returncode} without a verdict"
 
 
+# Suites that report for themselves: the model checks and the unit testbenches
+SUITES = {
+    "model_checks": [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"],
+    "unit_tablegen": [sys.executable, "dv/unit/tablegen/run.py"],
+    "unit_capture": [sys.executable, "dv/unit/capture/run.py"],
+    "unit_correlator": [sys.executable, "dv/unit/correlator/run.py"],
+    "unit_solver": [sys.executable, "dv/unit/solver/run.py"],
+}
+
+
+def run_suite(item):
+    name, command = item
+    log = os.path.join(ROOT, "build", f"{name}.log")
+    os.makedirs(os.path.dirname(log), exist_ok=True)
+    with open(log, "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    with open(log) as handle:
+        lines = [line.strip() for line in handle if line.strip()]
+    last = lines[-1] if lines else "no output"
+    if result.returncode != 0:
+        return name, f"exit {result.returncode}: {last} (build/{name}.log)"
+    return name, None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", nargs="+", metavar="NAME",
@@ -218,10 +242,13 @@ def main():
     args = parser.parse_args()
 
     cases = all_cases()
+    suites = dict(SUITES)
     if args.only:
         cases = {name: builder for name, builder in cases.items()
                  if any(fnmatch.fnmatchcase(name, pattern) for pattern in args.only)}
-    if not cases:
+        suites = {name: command for name, command in suites.items()
+                  if any(fnmatch.fnmatchcase(name, pattern) for pattern in args.only)}
+    if not cases and not suites:
         print("no case selected")
         print("0 passed, 1 failed")
         return 1
@@ -233,8 +260,15 @@ def main():
             if error:
                 failures[name] = error
 
-    binary = build(args.macros)
-    if binary is None:
+    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for name, error in pool.map(run_suite, suites.items()):
+            if error:
+                failures[name] = error
+
+    binary = build(args.macros) if cases else None
+    if not cases:
+        pass
+    elif binary is None:
         for name in cases:
             failures.setdefault(name, "testbench build failed")
     else:
@@ -245,7 +279,7 @@ def main():
                     failures[name] = error
 
     passed = failed = expected = 0
-    for name in cases:
+    for name in list(suites) + list(cases):
         error = failures.get(name)
         if name in expected_fail:
             if error:
