@@ -29,9 +29,13 @@ def run_one(row):
     target = os.path.join(copy, path)
     with open(target) as handle:
         lines = handle.readlines()
+    # The line may have moved since the draw: take the nearest line with the same text
     index = int(number) - 1
     if index >= len(lines) or old not in lines[index]:
-        return "line gone"
+        matches = [k for k, line in enumerate(lines) if line.strip() == old]
+        if not matches:
+            return "line gone"
+        index = min(matches, key=lambda k: abs(k - index))
     lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
