@@ -217,6 +217,9 @@ def write_stim(path, cases):
                     handle.write(vector_hex(case["vector"], column) + "\n")
 
 
+HOLD_ERRORS = []
+
+
 def parse(path):
     reads, cycles, timeouts = {}, {}, []
     with open(path) as handle:
@@ -230,6 +233,8 @@ def parse(path):
                 cycles[int(fields[1])] = int(fields[2])
             elif fields[0] == "T":
                 timeouts.append(int(fields[1]))
+            elif fields[0] == "H":
+                HOLD_ERRORS.append((int(fields[1]), int(fields[2])))
     return reads, cycles, timeouts
 
 
@@ -301,6 +306,11 @@ def main():
         handle.write(result.stdout + result.stderr)
 
     passed, failed = check(cases, *parse(out))
+    if HOLD_ERRORS:
+        failed += 1
+        print("FAIL read data changed without a read: case %d address %d" % HOLD_ERRORS[0])
+    else:
+        passed += 1
     errors = [line for line in (result.stdout + result.stderr).splitlines()
               if "%Error" in line or "Assertion failed" in line or "%Fatal" in line]
     for line in errors[:10]:

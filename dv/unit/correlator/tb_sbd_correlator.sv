@@ -89,6 +89,7 @@ module tb_sbd_correlator;
   endtask
 
   task automatic read_range(input int first, input int count);
+    logic [191:0] held;
     for (int addr = first; addr < first + count; addr++) begin
       acc_rd_en   <= 1'b1;
       acc_rd_addr <= 9'(addr);
@@ -97,6 +98,13 @@ module tb_sbd_correlator;
       @(posedge clk);
       $fwrite(out_fd, "R %0d %0d %048h %048h\n", case_num, addr, acc_rd_data[191:96],
               acc_rd_data[95:0]);
+
+      // Read data holds until the next read, whatever the address does
+      held = acc_rd_data;
+      acc_rd_addr <= 9'($urandom_range(0, 407));
+      @(posedge clk);
+      @(posedge clk);
+      if (acc_rd_data !== held) $fwrite(out_fd, "H %0d %0d\n", case_num, addr);
     end
   endtask
 
