@@ -37,19 +37,19 @@ the case names of ``make test``.
      - Index points follow the shift, ``u_i = i·2^(-6-s)``, from a ROM of
        ``sqrt(i/64)`` and ``sqrt(i/128)``.
      - Not built yet (table generator). The actuator side of the rule is in
-       ``shift_sweep``.
+       ``dir_act_edges``.
    * - The CORDIC gain was not compensated, so a peak at 1.2T was cancelled
        eightfold.
      - Targets missed
      - ``K·T`` is subtracted after vectoring and ``1/K^2`` is folded into the
        stage gain.
-     - ``isolated_peak``, every CFR case bit-exact.
+     - ``dir_isolated_peak``, every CFR case bit-exact.
    * - Initialise wrote the active bank under traffic, so about 1,500 samples
        mixed old and new tables.
      - Data corruption
      - Software and the engine write only the shadow bank, and swaps happen
        at a named point.
-     - ``table_write_traffic`` and the bank checker. Initialise itself is not
+     - ``dir_table_traffic`` and the bank checker. Initialise itself is not
        built yet.
    * - A stop during generate left the current coefficients ahead of the
        tables, so a later rollback restored a vector that never ran.
@@ -62,7 +62,7 @@ the case names of ``make test``.
      - Invariant untestable
      - The CFR bound is stated and every residual sample above it is
        counted, in ``CFR_RESID`` and in ``CFR_DROP2``.
-     - ``two_peak_overlap``, ``peak_overload`` and the testbench bound check.
+     - ``dir_overlap``, ``dir_drops`` and the testbench bound check.
    * - ``U^H e`` was formed one sample later than the Gram window.
      - Bit-exactness lost
      - The error pipeline is primed one sample early.
@@ -74,7 +74,7 @@ the case names of ``make test``.
    * - The CFR main path was estimated at 45 beats but needs about 52.
      - Memory sizing
      - The stage latency is fixed at 68 cycles with 64-beat delay lines.
-     - ``window_sweep`` with peaks in every lane position.
+     - ``dir_windows`` with peaks in every lane position.
    * - Verify compared ``u(y)^T c`` with ``z``, so wrong tables built from good
        coefficients were kept.
      - Data corruption
@@ -86,17 +86,17 @@ the case names of ``make test``.
      - Data corruption
      - Taps and shift change only in bypass, mark both banks not loaded, and
        bypass stays on until a loaded bank is active.
-     - ``bypass_rules``.
+     - ``dir_bypass_switch``.
    * - Two allocated, overlapping peaks could leave the output above the bound
        while both dropped-peak counters read zero.
      - Invariant untestable
      - A residual sample above the bound also counts in ``CFR_DROP2``, and
        the check uses the dropped-peak counters.
-     - ``two_peak_overlap`` and the testbench bound check.
+     - ``dir_overlap`` and the testbench bound check.
    * - Tables written by software could never become active, because only
        the shadow bank is writable and nothing swapped it in.
      - Feature missing
      - ``COMMIT`` swaps at a named point, and bypass cannot be cleared before
        a loaded bank is active.
-     - ``bank_swap_lanes``, ``bypass_rules``. The hold of a commit during a
+     - ``dir_bank_swap``, ``dir_bypass_switch``. The hold of a commit during a
        capture is not built yet.

@@ -1,0 +1,120 @@
+Verification plan
+=================
+
+The block is verified against one NumPy reference model of the transmit
+datapath (``dv/model/sbd_model.py``) and one of the adaptation engine
+(``dv/model/sbd_adapt_model.py``), both written from the specification by
+people who did not read the RTL. The SystemVerilog testbench
+(``dv/tb/tb_top.sv``) plays a case folder into ``sbd_dpd`` and compares every
+output cycle, every APB response and ``irq`` with the model. Every test starts
+from random initial state with assertions on, and the bound checkers in
+``dv/checkers`` run in every top-level test. ``make test`` runs all of it.
+
+Checkers
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Rules
+   * - ``sbd_apb_checker``
+     - APB4 response timing, no ``pready`` in reset, known read data
+   * - ``sbd_axis_checker``
+     - ``tready`` and ``m_dac_valid`` in and after reset, zero data when not valid
+   * - ``sbd_actuator_checker``
+     - no sample mixes two banks, swap exactly at the point, pending timing, no write to the active bank
+   * - ``sbd_cfr_search_checker``
+     - one allocation per stage and block, never a busy generator, busy window, enable per block
+   * - ``sbd_cfr_cancel_checker``
+     - 128 taps per allocation, no allocation on a playing generator, no pulse write while playing
+   * - Testbench bound check
+     - every output sample above the CFR bound is counted in ``CFR_RESID`` and ``CFR_DROP2``
+   * - Unit checkers
+     - stream handshakes and operation order of capture, correlation engine, solver and table generator
+
+Top-level cases
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``stream_bypass_tdd``
+     - bypass is an exact delay of 148 cycles through TDD gaps
+   * - ``stream_identity``
+     - identity tables loaded over APB, committed, bypass cleared, OFDM through
+   * - ``stream_smooth_tables``
+     - random smooth tables with several tables on one data tap
+   * - ``stream_cfr_ofdm``
+     - both CFR stages on NR-like OFDM with the bound check
+   * - ``stream_full_scale``
+     - full-scale and saturating input
+   * - ``stream_random``
+     - random beats with random ``tvalid``
+   * - ``stream_throughput``
+     - every chain valid on every cycle, output on every cycle
+   * - ``dir_bank_swap``
+     - swaps at every lane, late commits, far-future points
+   * - ``dir_bypass_switch``
+     - bypass switching in traffic and the tap, shift and bypass rules
+   * - ``dir_tdd_cfr``
+     - TDD gaps in the middle of pulses of both stages
+   * - ``dir_isolated_peak``
+     - an isolated peak lands within 4 LSB of the threshold
+   * - ``dir_drops``
+     - more peaks than generators, closer than a pulse, with exact drop counts
+   * - ``dir_windows``
+     - windows 1 to 4, peaks in every lane position, ties
+   * - ``dir_overlap``
+     - two allocated peaks seven samples apart leave residual samples, all counted
+   * - ``dir_pulse_busy``
+     - pulse writes at the edges of the busy window
+   * - ``dir_table_traffic``
+     - shadow-table writes in traffic, refused while a commit is pending
+   * - ``dir_reset_traffic``
+     - reset with pulses playing and a commit pending, then an APB and an AXI access in the first cycle
+   * - ``dir_registers``
+     - reset values, access types, strobes, unmapped addresses
+   * - ``dir_counters_irq``
+     - counter clears and status clears in the cycle of an event
+   * - ``dir_act_edges``
+     - index limit at shifts 0 and 7, tap sums at their clamp
+   * - ``dir_enable_edges``
+     - CFR enable boundaries of both stages and of the residual check
+
+Unit testbenches
+----------------
+
+The hardest units have their own testbenches, each compared with the
+adaptation model: ``dv/unit/tablegen`` (every shift, clamps, repeated taps),
+``dv/unit/capture`` (buffers, discard reasons, delay search, fraction, fit,
+reader), ``dv/unit/correlator`` (exact sums for two lane rotations, product
+modes) and ``dv/unit/solver`` (first solve against SciPy, pivot failure,
+damped update).
+
+Planned tests
+-------------
+
+These need the adaptation engine at the top level and are not written yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it must show
+   * - Closed loop
+     - ACLR after four iterations from identity on the four chains, with several tables on one data tap and one chain with a non-zero shift
+   * - Adaptation time
+     - cycles of one iteration against the 250,000-cycle target
+   * - Verify sees wrong tables
+     - tables 0 and 1 on one data tap with a gain limit that clamps one of them: verify against ``x`` rolls the commit back
+   * - Commit during capture
+     - a software commit for the chain under capture is held until the window has passed
+   * - Singular matrix
+     - an all-zero or TDD-off capture is skipped, and without the low-power rule the pivot failure aborts cleanly
+   * - Clipped feedback, delay of 255.5 samples, stop in every step
+     - retries and skips, alignment at the longest delay, stops before and after the commit
+   * - Solver accuracy
+     - refined error within -60 dB of float64 up to condition number 1e6
