@@ -7,6 +7,7 @@ module sbd_solver_checker (
     input logic done,
     input logic pivot_fail,
     input logic corr_start,
+    input logic [1:0] corr_op,
     input logic corr_done,
     input logic acc_rd_en,
     input logic ram_wr_en
@@ -62,6 +63,15 @@ module sbd_solver_checker (
   a_corr_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) corr_done |-> corr_pending)
   else $error("correlator done without a request");
+
+  a_corr_op_product :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_start |-> corr_op inside {2'd2, 2'd3})
+  else $error("correlator request is not RESIDUAL or PRODUCT");
+
+  // The correlator ignores readback while an operation runs
+  a_read_between_ops :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_rd_en |-> !corr_pending && !corr_start)
+  else $error("accumulator read while a correlator operation runs");
 
   a_done_after_corr :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> !corr_pending)

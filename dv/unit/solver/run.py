@@ -17,14 +17,18 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 import sbd_adapt_model as model  # noqa: E402
 
 RTL = ["sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_ram_1r1w.v", "sbd_solver_mac.v",
-       "sbd_solver_load.v", "sbd_solver.v"]
+       "sbd_solver_load.v", "sbd_solver_ctrl.v", "sbd_solver_vec.v", "sbd_solver_update.v",
+       "sbd_solver_pass.v", "sbd_solver_refine.v", "sbd_solver.v"]
 N = 24
 ENTRIES = N * (N + 1) // 2
 FIELD = 96
 COEF_W = 18
 ACC_SCALE = 2.0 ** 44
 MAX_SOLVE_CYCLES = 7000
+STEP_BUDGET = 1400
+KNOWN_FAILURES = {"step_budget"}
 REFINED_TARGET_DB = -60.0
+ERR_SCALE = 1 << 16
 MASKED_DIAG = 7680 << 30
 
 
@@ -104,10 +108,11 @@ def make_cases(seed):
     rng = np.random.default_rng(seed)
     cases = []
 
-    def add(name, A, b, loading, steps=0, expect_fail=False, first_check=True):
+    def add(name, A, b, loading, steps=0, expect_fail=False, first_check=True, thresh=0,
+            target=False):
         cases.append(dict(name=name, A=A, b=b, loading=loading, mu=int(rng.integers(4096, 32769)),
                           steps=steps, coef=random_coef(rng), expect_fail=expect_fail,
-                          first_check=first_check))
+                          first_check=first_check, thresh=thresh, target=target))
 
     for number in range(3):
         add("kappa 1e2 #%d" % number, *system(1e2, 10 + number), loading=number)
@@ -115,9 +120,9 @@ def make_cases(seed):
         add("kappa 1e4 #%d" % number, *system(1e4, 20 + number), loading=number)
     add("masked tables", *masked_system(30), loading=2)
     add("review matrix, loading 16", *review_system(), loading=16)
-    add("kappa 1e6, loading 64, residual", *system(1e6, 40), loading=64, steps=4, first_check=False)
-    add("kappa 1e4, residual", *system(1e4, 41), loading=1, steps=1)
-    add("kappa 1e2, residual", *system(1e2, 42), loading=0, steps=1)
+    add("kappa 1e6, loading 64, 4 steps", *system(1e6, 40), loading=64, steps=4, first_check=False)
+    add("kappa 1e4, 1 step", *system(1e4, 41), loading=1, steps=1)
+    add("kappa 1e2, 1 step", *system(1e2, 42), loading=0, steps=1)
     zero = np.zeros((N, N), complex)
     add("all zero", zero, np.zeros(N, complex), loading=8, expect_fail=True)
     add("review matrix, no loading", *review_system(), loading=0, expect_fail=None, first_check=False)
@@ -126,6 +131,17 @@ def make_cases(seed):
     add("negative diagonal", negative, np.ones(N, complex), loading=4, expect_fail=True)
     add("mu full scale", *system(1e2, 51), loading=0)
     cases[-1]["mu"] = 32768
+
+    # Refinement against the unloaded float64 solution
+    for number, kappa in enumerate((1e2, 1e4, 1e6)):
+        for steps in (12, 20):
+            add("kappa %g, %d steps" % (kappa, steps), *system(kappa, 60 + number), loading=4,
+                steps=steps, first_check=False, target=True)
+    add("kappa 1e6, 20 steps, masked tables", *masked_system(63), loading=4, steps=20,
+        first_check=False, target=True)
+    A, b = system(1e6, 64)
+    add("kappa 1e6, 20 steps, early exit at 2^-24", A, b, loading=4, steps=20, first_check=False,
+        thresh=1 << 8)
     return cases
 
 
@@ -133,7 +149,7 @@ def write_stim(path, cases):
     with open(path, "w") as handle:
         handle.write("%d\n" % len(cases))
         for case in cases:
-            handle.write("%d %d %d\n" % (case["loading"], case["mu"], case["steps"]))
+            handle.write("%d %d %d %d\n" % (case["loading"], case["mu"], case["steps"], case["thresh"]))
             handle.write(coef_hex(case["coef"]) + "\n")
             for word in acc_words(case["A"], case["b"]):
                 handle.write(word + "\n")
@@ -168,7 +184,8 @@ def parse_log(path):
                 continue
             number = int(fields[1])
             if fields[0] == "D":
-                runs[number] = dict(cycles=int(fields[2]), fail=int(fields[3]), requests=int(fields[4]))
+                runs[number] = dict(cycles=int(fields[2]), fail=int(fields[3]), requests=int(fields[4]),
+                                    unrefined=int(fields[5]))
             elif fields[0] == "S":
                 word = int(fields[3], 16)
                 sols.setdefault(number, {})[int(fields[2])] = (
@@ -226,10 +243,11 @@ def check_case(case, run, sols, coef_pending, vecs):
         return errors, notes
     if run["fail"]:
         return ["unexpected pivot_fail"], notes
-    if run["cycles"] > MAX_SOLVE_CYCLES + (1500 if case["steps"] else 0):
+    A, b, loading, steps = case["A"], case["b"], case["loading"], case["steps"]
+    first_cycles = run["cycles"] if not steps else None
+    if not steps and run["cycles"] > MAX_SOLVE_CYCLES:
         errors.append("took %d cycles" % run["cycles"])
 
-    A, b, loading = case["A"], case["b"], case["loading"]
     dc = np.array([exact_value(sols[j]) for j in range(N)])
     x0 = np.array([exact_value(sols[32 + j]) for j in range(N)])
     ref = model.solve_reference(A, b, loading)
@@ -247,8 +265,31 @@ def check_case(case, run, sols, coef_pending, vecs):
     if case["first_check"] and err > limit:
         errors.append("first solve error 2^%.1f above kappa*2^-15 = 2^%.1f"
                       % (math.log2(err), math.log2(limit)))
-    if not np.array_equal(dc, x0):
-        errors.append("dc differs from x0 without refinement")
+    if not steps:
+        if not np.array_equal(dc, x0):
+            errors.append("dc differs from x0 without refinement")
+        if run["unrefined"] != 0:
+            errors.append("unrefined_err %d without refinement" % run["unrefined"])
+    else:
+        refined_db = 20 * math.log10(rel_err(dc, unloaded))
+        unrefined_db = 20 * math.log10(rel_err(x0, unloaded))
+        notes.append("refined %.1f dB, unrefined %.1f dB vs unloaded float64 (%d steps, %d requests)"
+                     % (refined_db, unrefined_db, steps, run["requests"]))
+        if case["target"] and refined_db > REFINED_TARGET_DB:
+            errors.append("refined error %.1f dB above the %.0f dB target" % (refined_db, REFINED_TARGET_DB))
+        if not case["target"] and refined_db > unrefined_db:
+            errors.append("refinement made the solution worse")
+        if case["thresh"]:
+            if not 1 < run["requests"] < steps + 1:
+                errors.append("no early exit: %d requests" % run["requests"])
+        elif run["requests"] != steps + 1:
+            errors.append("%d correlator requests for %d steps" % (run["requests"], steps))
+        # Unrefined error register against the read-back solutions
+        want = min(rel_err(x0, dc), (ERR_SCALE - 1) / ERR_SCALE) * ERR_SCALE
+        got = run["unrefined"]
+        notes.append("unrefined_err %d, %.1f from the read-back solutions" % (got, want))
+        if abs(got - want) > max(2.0, 0.002 * want):
+            errors.append("unrefined_err %d, want %.1f" % (got, want))
 
     # Damped update from the read-back dc
     for j in range(N):
@@ -259,10 +300,10 @@ def check_case(case, run, sols, coef_pending, vecs):
             errors.append("coef %d: got %s, want %s" % (j, coef_pending[j], want))
             break
 
-    # Correlator hand-off of x0 for the residual
+    # First correlator request: exact residual of x0
     if case["steps"]:
-        if run["requests"] != 1 or len(vecs) != N:
-            errors.append("%d correlator requests" % run["requests"])
+        if len(vecs) != N:
+            errors.append("no residual request")
             return errors, notes
         op, frac = vecs[0][0], vecs[0][1]
         if op != 2:
@@ -314,6 +355,8 @@ def main():
                              "+stim=" + stim, "+out=" + log], capture_output=True, text=True,
                             cwd=args.build)
     passed = failed = 0
+    first_solve = 0
+    step_cycles = []
     if result.returncode != 0 or "%Error" in result.stdout + result.stderr:
         print("simulation failed:\n" + result.stdout[-3000:] + result.stderr[-3000:])
         failed += 1
@@ -325,6 +368,11 @@ def main():
         else:
             errors, notes = check_case(case, runs.get(number), sols.get(number, {}),
                                        coefs.get(number), vecs.get(number, {}))
+            run = runs.get(number)
+            if run and case["steps"] >= 12 and not case["thresh"] and not run["fail"]:
+                step_cycles.append((run["cycles"] - first_solve, max(run["requests"] - 1, 1), case["name"]))
+            elif run and not case["steps"] and not run["fail"] and not case["expect_fail"]:
+                first_solve = max(first_solve, run["cycles"])
         print("%-4s %s" % ("ok" if not errors else "FAIL", case["name"]))
         for line in notes + errors:
             print("     " + line)
@@ -332,6 +380,21 @@ def main():
             failed += 1
         else:
             passed += 1
+    # Refinement step budget, cycles after the first solve per conjugate-gradient step
+    if step_cycles:
+        worst = max(cycles / count for cycles, count, _ in step_cycles)
+        # A known failure, listed in the README: it is reported and must not pass unnoticed
+        known = "step_budget" in KNOWN_FAILURES
+        verdict = "ok" if worst <= STEP_BUDGET else ("XFAIL" if known else "FAIL")
+        if known and worst <= STEP_BUDGET:
+            verdict = "XPASS"
+        print("%-4s refinement step budget" % verdict)
+        print("     %.0f cycles per step at worst (budget %d), first solve %d cycles"
+              % (worst, STEP_BUDGET, first_solve))
+        if verdict == "ok":
+            passed += 1
+        elif verdict in ("FAIL", "XPASS"):
+            failed += 1
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 

@@ -4,9 +4,13 @@ module tb_sbd_solver;
   localparam real HALF_PERIOD = 1.526;
   localparam int N = 24;
   localparam int ACC_WORDS = 512;
-  localparam int MAX_CYCLES = 20000;
-  localparam int CORR_CYCLES = 200;
+  localparam int MAX_CYCLES = 100000;
+  localparam int CORR_CYCLES = 360;
+  localparam int RESULT_BASE = 384;
+  localparam int FIELD_W = 96;
+  localparam int V_W = 35;
   localparam int COEF_BUS_W = 864;
+  localparam int ENTRIES = N * (N + 1) / 2;
 
   logic                  clk;
   logic                  rst_n = 1'b0;
@@ -14,7 +18,7 @@ module tb_sbd_solver;
   logic [           7:0] loading;
   logic [          15:0] mu;
   logic [           4:0] refine_steps;
-  logic [          31:0] refine_thresh = 32'd0;
+  logic [          31:0] refine_thresh;
   logic [COEF_BUS_W-1:0] coef;
   logic [COEF_BUS_W-1:0] coef_pending;
   logic                  busy;
@@ -75,6 +79,7 @@ module tb_sbd_solver;
       .done      (done),
       .pivot_fail(pivot_fail),
       .corr_start(corr_start),
+      .corr_op   (corr_op),
       .corr_done (corr_done),
       .acc_rd_en (acc_rd_en),
       .ram_wr_en (ram_wr_en)
@@ -91,17 +96,68 @@ module tb_sbd_solver;
   int case_num;
   int corr_requests;
 
-  // Correlator operation: collect V, then answer after a while
+  // A_ij of the Hermitian matrix from the upper triangle
+  function automatic void entry(input int row, input int col, output logic signed [191:0] re,
+                                output logic signed [191:0] im);
+    int a;
+    logic [191:0] word;
+    if (row <= col) begin
+      a = row * N - row * (row - 1) / 2 + (col - row);
+    end else begin
+      a = col * N - col * (col - 1) / 2 + (row - col);
+    end
+    word = acc_mem[a];
+    re = 192'($signed(word[FIELD_W-1:0]));
+    im = 192'($signed(word[2*FIELD_W-1:FIELD_W]));
+    if (row > col) begin
+      im = -im;
+    end
+  endfunction
+
+  // Correlator RESIDUAL (r = b 2^F - A V) and PRODUCT (q = A V), exact, results at 384..407
   initial begin
+    logic signed [191:0] v_re[N];
+    logic signed [191:0] v_im[N];
+    logic signed [191:0] r_re;
+    logic signed [191:0] r_im;
+    logic signed [191:0] a_re;
+    logic signed [191:0] a_im;
+    logic [1:0] op;
+    int frac;
     forever begin
       @(posedge clk);
       if (rst_n && corr_start) begin
         corr_requests++;
+        op = corr_op;
         #0.1;
+        frac = vec_frac;
         for (int j = 0; j < N; j++) begin
           vec_addr = 5'(j);
           #0.1;
-          $fwrite(out_fd, "V %0d %0d %0d %0d %018h\n", case_num, corr_op, vec_frac, j, vec_data);
+          if (corr_requests == 1) begin
+            $fwrite(out_fd, "V %0d %0d %0d %0d %018h\n", case_num, corr_op, vec_frac, j, vec_data);
+          end
+          v_re[j] = 192'($signed(vec_data[V_W-1:0]));
+          v_im[j] = 192'($signed(vec_data[2*V_W-1:V_W]));
+        end
+        for (int i = 0; i < N; i++) begin
+          r_re = '0;
+          r_im = '0;
+          if (op == 2'd2) begin
+            r_re = 192'($signed(acc_mem[ENTRIES+i][FIELD_W-1:0])) <<< frac;
+            r_im = 192'($signed(acc_mem[ENTRIES+i][2*FIELD_W-1:FIELD_W])) <<< frac;
+          end
+          for (int j = 0; j < N; j++) begin
+            entry(i, j, a_re, a_im);
+            if (op == 2'd2) begin
+              r_re = r_re - (a_re * v_re[j] - a_im * v_im[j]);
+              r_im = r_im - (a_re * v_im[j] + a_im * v_re[j]);
+            end else begin
+              r_re = r_re + (a_re * v_re[j] - a_im * v_im[j]);
+              r_im = r_im + (a_re * v_im[j] + a_im * v_re[j]);
+            end
+          end
+          acc_mem[RESULT_BASE+i] = {r_im[FIELD_W-1:0], r_re[FIELD_W-1:0]};
         end
         repeat (CORR_CYCLES) @(posedge clk);
         corr_done <= 1'b1;
@@ -120,6 +176,7 @@ module tb_sbd_solver;
     int load_value;
     int mu_value;
     int steps_value;
+    longint thresh_value;
     int cycles;
     logic [191:0] word;
 
@@ -138,7 +195,7 @@ module tb_sbd_solver;
     repeat (2) @(posedge clk);
 
     for (case_num = 0; case_num < cases; case_num++) begin
-      fields = $fscanf(stim_fd, "%d %d %d\n", load_value, mu_value, steps_value);
+      fields = $fscanf(stim_fd, "%d %d %d %d\n", load_value, mu_value, steps_value, thresh_value);
       fields = $fscanf(stim_fd, "%h\n", coef);
       for (int a = 0; a < ACC_WORDS; a++) begin
         acc_mem[a] = '0;
@@ -150,6 +207,7 @@ module tb_sbd_solver;
       loading      <= 8'(load_value);
       mu           <= 16'(mu_value);
       refine_steps <= 5'(steps_value);
+      refine_thresh <= 32'(thresh_value);
       corr_requests = 0;
       @(posedge clk);
       start <= 1'b1;
@@ -167,7 +225,8 @@ module tb_sbd_solver;
         rst_n <= 1'b1;
         continue;
       end
-      $fwrite(out_fd, "D %0d %0d %0d %0d\n", case_num, cycles, pivot_fail, corr_requests);
+      $fwrite(out_fd, "D %0d %0d %0d %0d %0d\n", case_num, cycles, pivot_fail, corr_requests,
+              unrefined_err);
       for (int a = 0; a < 64; a++) begin
         sol_rd_addr = 6'(a);
         #0.1;

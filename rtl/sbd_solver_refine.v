@@ -1,0 +1,563 @@
+// Conjugate-gradient refinement of the solver on the exact system. The
+// correlation engine returns r = b 2^F - A x and q = A p exactly, and the
+// preconditioner z = (S^-1 U^H U S^-1)^-1 r runs on the substitution engine.
+// This sequencer orders the steps, runs the vector passes (inner products
+// p^H q and r^H z, updates of x, r and p) and forms alpha, beta, the early
+// exit and the unrefined error with one scalar multiplier and the shared
+// rsqrt unit. Scalars are positive floats, a 24-bit mantissa and exponent.
+module sbd_solver_refine #(
+    parameter N       = 24,
+    parameter VEC_W   = 28,
+    parameter EXP_W   = 9,
+    parameter SHIFT_W = 5,
+    parameter V_W     = 35,
+    parameter FIELD_W = 96
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 clear,
+    input  wire                 start,
+    input  wire [          4:0] steps,
+    input  wire [         31:0] thresh,
+    output reg                  done,
+    output wire                 active,
+    output reg  [         15:0] unrefined_err,
+    // First solution as V = x0 2^F
+    output reg                  frac_capture,
+    input  wire [          5:0] frac,
+    output wire [          4:0] x0_index,
+    input  wire [    2*V_W-1:0] x0_fixed,
+    // Correlation engine
+    output reg                  corr_start,
+    output reg  [          1:0] corr_op,
+    input  wire                 corr_done,
+    output wire                 acc_rd_en,
+    output wire [          8:0] acc_rd_addr,
+    input  wire [2*FIELD_W-1:0] acc_rd_data,
+    input  wire [          4:0] vec_addr,
+    output wire [    2*V_W-1:0] vec_data,
+    // Substitution engine and its vector file
+    output reg                  sub_start,
+    input  wire                 sub_done,
+    input  wire [N*2*VEC_W-1:0] file_mant,
+    input  wire [  N*EXP_W-1:0] file_exp,
+    input  wire [N*SHIFT_W-1:0] row_shift,
+    output reg                  vec_wr_en,
+    output reg  [          4:0] vec_wr_index,
+    output reg  [  2*VEC_W-1:0] vec_wr_mant,
+    output reg  [    EXP_W-1:0] vec_wr_exp,
+    // Shared reciprocal square root
+    output reg                  rsqrt_valid,
+    output reg  [         33:0] rsqrt_data,
+    input  wire                 rsqrt_done,
+    input  wire [         23:0] rsqrt_mant,
+    input  wire [          4:0] rsqrt_exp
+);
+
+  localparam integer PW = 24;
+  localparam integer MW = 25;
+  localparam integer DOT_W = 50;
+  localparam integer SE_W = 12;
+  localparam integer LEN_W = 7;
+  localparam integer DEPTH = 6;
+
+  // Widths and exponent constants in the types they are used with
+  localparam [LEN_W-1:0] W_M = MW[LEN_W-1:0];
+  localparam [LEN_W-1:0] W_E = 7'd17;
+  localparam signed [SE_W-1:0] MANT_TOP = 12'sd23;
+  localparam signed [SE_W-1:0] RSQRT_FRAC = 12'sd22;
+  localparam signed [SE_W-1:0] S_THRESH = 12'sd32;
+  localparam signed [SE_W-1:0] S_ERR = 12'sd16;
+  localparam signed [SE_W-1:0] S_PW = 12'sd24;
+  localparam signed [SE_W-1:0] S_PW_LOW = 12'sd23;
+
+  localparam [1:0] OP_RESIDUAL = 2'd2;
+  localparam [1:0] OP_PRODUCT = 2'd3;
+  localparam [8:0] RESULT_BASE = 9'd384;
+  localparam [4:0] LAST = N - 1;
+  localparam signed [SE_W-1:0] SE_ZERO = 0;
+
+  // Passes
+  localparam [2:0] P_COPY = 3'd0;
+  localparam [2:0] P_LEN = 3'd1;
+  localparam [2:0] P_SIGMA = 3'd2;
+  localparam [2:0] P_UPDATE = 3'd3;
+  localparam [2:0] P_RHO = 3'd4;
+  localparam [2:0] P_DIR = 3'd5;
+  localparam [2:0] P_OUT = 3'd6;
+  localparam [2:0] P_DIFF = 3'd7;
+
+  // States
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_FRAC = 5'd1;
+  localparam [4:0] ST_PASS = 5'd2;
+  localparam [4:0] ST_CORR = 5'd3;
+  localparam [4:0] ST_CORR_WAIT = 5'd4;
+  localparam [4:0] ST_AFTER_LEN = 5'd5;
+  localparam [4:0] ST_ALPHA = 5'd6;
+  localparam [4:0] ST_ALPHA_INV = 5'd7;
+  localparam [4:0] ST_ALPHA_MUL = 5'd8;
+  localparam [4:0] ST_ALPHA_SET = 5'd9;
+  localparam [4:0] ST_AFTER_UPDATE = 5'd10;
+  localparam [4:0] ST_SUB_WAIT = 5'd11;
+  localparam [4:0] ST_RHO = 5'd12;
+  localparam [4:0] ST_EXIT = 5'd13;
+  localparam [4:0] ST_BETA_INV = 5'd14;
+  localparam [4:0] ST_BETA_MUL = 5'd15;
+  localparam [4:0] ST_BETA_SET = 5'd16;
+  localparam [4:0] ST_AFTER_DIR = 5'd17;
+  localparam [4:0] ST_ERR = 5'd18;
+  localparam [4:0] ST_ERR_D = 5'd19;
+  localparam [4:0] ST_ERR_ROOT = 5'd20;
+  localparam [4:0] ST_ERR_T = 5'd21;
+  localparam [4:0] ST_ERR_MUL = 5'd22;
+  localparam [4:0] ST_ERR_OUT = 5'd23;
+  localparam [4:0] ST_RSQRT_WAIT = 5'd24;
+  localparam [4:0] ST_MUL = 5'd25;
+
+  // Leading one of a positive value, as the exponent of a 24-bit mantissa
+  function automatic [LEN_W-1:0] top_bit;
+    input [FIELD_W-1:0] value;
+    integer bit_index;
+    begin
+      top_bit = 0;
+      for (bit_index = 0; bit_index < FIELD_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          top_bit = bit_index[LEN_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // value * 2^amount, arithmetic on the right, saturating on the left
+  function automatic [FIELD_W-1:0] scale_by;
+    input signed [FIELD_W-1:0] value;
+    input signed [SE_W-1:0] amount;
+    input [LEN_W-1:0] width;
+    reg signed [FIELD_W-1:0] limit;
+    begin
+      limit = ({{(FIELD_W - 1) {1'b0}}, 1'b1} <<< (width - 1'b1)) - 1;
+      if (amount >= 0) begin
+        if (amount >= $signed({{(SE_W - LEN_W) {1'b0}}, width})) begin
+          scale_by = value == 0 ? {FIELD_W{1'b0}} : value < 0 ? ~limit : limit;
+        end else if ((value <<< amount) >>> amount != value) begin
+          scale_by = value < 0 ? ~limit : limit;
+        end else begin
+          scale_by = value <<< amount;
+        end
+      end else if (amount <= -$signed(FIELD_W[SE_W-1:0])) begin
+        scale_by = value < 0 ? {FIELD_W{1'b1}} : {FIELD_W{1'b0}};
+      end else begin
+        scale_by = value >>> (-amount);
+      end
+      if ($signed(scale_by) > limit) begin
+        scale_by = limit;
+      end else if ($signed(scale_by) < ~limit) begin
+        scale_by = ~limit;
+      end
+    end
+  endfunction
+
+
+
+
+
+
+
+  function automatic signed [FIELD_W-1:0] ext50;
+    input [49:0] value;
+    begin
+      ext50 = {{(FIELD_W - 50) {value[49]}}, value};
+    end
+  endfunction
+
+  // Control
+  reg [4:0] state_reg;
+  reg [4:0] after_reg;
+  reg [2:0] pass_reg;
+  reg [4:0] issue_reg;
+  reg [2:0] drain_reg;
+  reg [4:0] step_reg;
+  reg init_reg;
+  reg product_reg;
+  reg last_reg;
+
+  // Scalars, positive, mantissa in [2^23, 2^24)
+  reg [PW-1:0] rho_m_reg;
+  reg signed [SE_W-1:0] rho_e_reg;
+  reg [PW-1:0] rho0_m_reg;
+  reg signed [SE_W-1:0] rho0_e_reg;
+  reg [PW-1:0] new_m_reg;
+  reg signed [SE_W-1:0] new_e_reg;
+  reg [PW-1:0] alpha_m_reg;
+  reg signed [SE_W-1:0] alpha_e_reg;
+  reg [PW-1:0] beta_m_reg;
+  reg signed [SE_W-1:0] beta_e_reg;
+  reg beta_zero_reg;
+  reg [PW-1:0] sq_m_reg;
+  reg signed [SE_W-1:0] sq_e_reg;
+  reg signed [DOT_W-1:0] dot_keep_reg;
+
+  assign active = state_reg != ST_IDLE;
+
+  // Passes
+  wire issuing = state_reg == ST_PASS && drain_reg == 3'd0;
+  wire issue_corr = pass_reg == P_LEN || pass_reg == P_SIGMA || pass_reg == P_UPDATE;
+  wire [DOT_W-1:0] dot;
+  wire [SE_W-1:0] sigma_base;
+  wire [SE_W-1:0] rho_base;
+
+  assign acc_rd_en   = issuing && issue_corr;
+  assign acc_rd_addr = RESULT_BASE + {4'd0, issue_reg};
+
+  sbd_solver_pass #(
+      .N      (N),
+      .VEC_W  (VEC_W),
+      .EXP_W  (EXP_W),
+      .SHIFT_W(SHIFT_W),
+      .V_W    (V_W),
+      .FIELD_W(FIELD_W),
+      .PW     (PW),
+      .SE_W   (SE_W),
+      .DOT_W  (DOT_W)
+  ) u_pass (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issuing     (issuing),
+      .index       (issue_reg),
+      .pass        (pass_reg),
+      .init        (init_reg),
+      .product     (product_reg),
+      .corr_begin  (state_reg == ST_CORR),
+      .r_init      (state_reg == ST_AFTER_LEN && init_reg),
+      .r_commit    (state_reg == ST_AFTER_UPDATE),
+      .z_capture   (state_reg == ST_SUB_WAIT && sub_done),
+      .p_commit    (state_reg == ST_AFTER_DIR),
+      .frac        (frac),
+      .alpha_m     (alpha_m_reg),
+      .alpha_e     (alpha_e_reg),
+      .beta_m      (beta_m_reg),
+      .beta_e      (beta_e_reg),
+      .beta_zero   (beta_zero_reg),
+      .dot         (dot),
+      .sigma_base  (sigma_base),
+      .rho_base    (rho_base),
+      .acc_rd_data (acc_rd_data),
+      .x0_index    (x0_index),
+      .x0_fixed    (x0_fixed),
+      .vec_addr    (vec_addr),
+      .vec_data    (vec_data),
+      .file_mant   (file_mant),
+      .file_exp    (file_exp),
+      .row_shift   (row_shift),
+      .vec_wr_en   (vec_wr_en),
+      .vec_wr_index(vec_wr_index),
+      .vec_wr_mant (vec_wr_mant),
+      .vec_wr_exp  (vec_wr_exp)
+  );
+
+  // Scalar multiply, two cycles
+  reg [PW-1:0] mul_x_m_reg;
+  reg signed [SE_W-1:0] mul_x_e_reg;
+  reg [PW-1:0] mul_y_m_reg;
+  reg signed [SE_W-1:0] mul_y_e_reg;
+  reg [2*PW-1:0] mul_prod_reg;
+  reg signed [SE_W-1:0] mul_exp_reg;
+  reg err_zero_reg;
+  reg err_full_reg;
+
+  always @(posedge clk) begin
+    mul_prod_reg <= mul_x_m_reg * mul_y_m_reg;
+    mul_exp_reg  <= mul_x_e_reg + mul_y_e_reg;
+  end
+
+  wire mul_high = mul_prod_reg[2*PW-1];
+  wire [PW-1:0] mul_m = mul_high ? mul_prod_reg[2*PW-1:PW] : mul_prod_reg[2*PW-2:PW-1];
+  wire signed [SE_W-1:0] mul_e = mul_exp_reg + (mul_high ? S_PW : S_PW_LOW);
+
+  // Dot product as a scalar, and thresholds
+  wire [LEN_W-1:0] dot_top = top_bit({{(FIELD_W - DOT_W) {1'b0}}, dot_keep_reg});
+  wire signed [SE_W-1:0] dot_norm = $signed({5'd0, dot_top}) - MANT_TOP;
+  wire [FIELD_W-1:0] dot_m = scale_by(ext50(dot_keep_reg), -dot_norm, W_M);
+  wire dot_positive = !dot_keep_reg[DOT_W-1] && dot_keep_reg != {DOT_W{1'b0}};
+  wire [LEN_W-1:0] thresh_top = top_bit({{(FIELD_W - 32) {1'b0}}, thresh});
+  wire signed [SE_W-1:0] thresh_norm = $signed({5'd0, thresh_top}) - MANT_TOP;
+  wire [FIELD_W-1:0] thresh_m = scale_by({{(FIELD_W - 32) {1'b0}}, thresh}, -thresh_norm, W_M);
+
+  // Reciprocal square root of a scalar, exponent made even first
+  reg [PW-1:0] rs_m_reg;
+  reg signed [SE_W-1:0] rs_e_reg;
+  reg signed [SE_W-1:0] rs_half_reg;
+  wire [LEN_W-1:0] rs_top = top_bit({{(FIELD_W - PW) {1'b0}}, rsqrt_mant});
+  wire signed [SE_W-1:0] rs_norm = MANT_TOP - $signed({5'd0, rs_top});
+  wire [FIELD_W-1:0] rs_y = scale_by({{(FIELD_W - PW) {1'b0}}, rsqrt_mant}, rs_norm, W_M);
+  wire signed [SE_W-1:0] rs_y_e = -rs_half_reg - RSQRT_FRAC - $signed({7'd0, rsqrt_exp}) - rs_norm;
+
+  // Unrefined error as Q0.16, saturated
+  wire signed [SE_W-1:0] err_shift = mul_e + S_ERR;
+  wire [FIELD_W-1:0] err_value = scale_by({{(FIELD_W - PW) {1'b0}}, mul_m}, err_shift, W_E);
+  // Sequencer
+  task automatic begin_pass;
+    input [2:0] pass;
+    input [4:0] after;
+    begin
+      state_reg <= ST_PASS;
+      pass_reg  <= pass;
+      after_reg <= after;
+      issue_reg <= 5'd0;
+      drain_reg <= 3'd0;
+    end
+  endtask
+
+  task automatic begin_rsqrt;
+    input [PW-1:0] mant;
+    input signed [SE_W-1:0] exponent;
+    input [4:0] after;
+    begin
+      rs_m_reg    <= mant;
+      rs_e_reg    <= exponent;
+      after_reg   <= after;
+      state_reg   <= ST_RSQRT_WAIT;
+      rsqrt_valid <= 1'b1;
+    end
+  endtask
+
+  task automatic begin_mul;
+    input [PW-1:0] x_mant;
+    input signed [SE_W-1:0] x_exp;
+    input [PW-1:0] y_mant;
+    input signed [SE_W-1:0] y_exp;
+    input [4:0] after;
+    begin
+      mul_x_m_reg <= x_mant;
+      mul_x_e_reg <= x_exp;
+      mul_y_m_reg <= y_mant;
+      mul_y_e_reg <= y_exp;
+      after_reg   <= after;
+      state_reg   <= ST_MUL;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      unrefined_err <= 16'd0;
+    end else if (state_reg == ST_ERR_OUT) begin
+      if (err_zero_reg) begin
+        unrefined_err <= 16'd0;
+      end else if (err_full_reg) begin
+        unrefined_err <= 16'hFFFF;
+      end else begin
+        unrefined_err <= err_value[15:0];
+      end
+    end
+  end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg    <= ST_IDLE;
+      done         <= 1'b0;
+      corr_start   <= 1'b0;
+      sub_start    <= 1'b0;
+      frac_capture <= 1'b0;
+      rsqrt_valid  <= 1'b0;
+      product_reg  <= 1'b0;
+    end else begin
+      done         <= 1'b0;
+      corr_start   <= 1'b0;
+      sub_start    <= 1'b0;
+      frac_capture <= 1'b0;
+      rsqrt_valid  <= 1'b0;
+      case (state_reg)
+        ST_IDLE: begin
+          if (start) begin
+            state_reg    <= ST_FRAC;
+            frac_capture <= 1'b1;
+            init_reg     <= 1'b1;
+            product_reg  <= 1'b0;
+            step_reg     <= 5'd0;
+            last_reg     <= 1'b0;
+          end
+        end
+        ST_FRAC: begin
+          begin_pass(P_COPY, ST_CORR);
+        end
+        ST_PASS: begin
+          if (drain_reg != 3'd0) begin
+            drain_reg <= drain_reg + 1'b1;
+            if (drain_reg == DEPTH[2:0]) begin
+              state_reg    <= after_reg;
+              dot_keep_reg <= dot;
+            end
+          end else begin
+            issue_reg <= issue_reg + 1'b1;
+            if (issue_reg == LAST) begin
+              drain_reg <= 3'd1;
+            end
+          end
+        end
+        ST_CORR: begin
+          corr_start <= 1'b1;
+          corr_op    <= init_reg ? OP_RESIDUAL : OP_PRODUCT;
+          state_reg  <= ST_CORR_WAIT;
+        end
+        ST_CORR_WAIT: begin
+          if (corr_done) begin
+            begin_pass(P_LEN, ST_AFTER_LEN);
+          end
+        end
+        ST_AFTER_LEN: begin
+          if (init_reg) begin
+            // r0 goes straight into R and the vector file, x unchanged
+            alpha_m_reg <= {PW{1'b0}};
+            alpha_e_reg <= SE_ZERO;
+            begin_pass(P_UPDATE, ST_AFTER_UPDATE);
+          end else begin
+            begin_pass(P_SIGMA, ST_ALPHA);
+          end
+        end
+        ST_ALPHA: begin
+          if (!dot_positive) begin
+            begin_pass(P_OUT, ST_ERR);
+          end else begin
+            // 1 / sigma as rsqrt(sigma)^2
+            begin_rsqrt(dot_m[PW-1:0], dot_norm + sigma_base, ST_ALPHA_INV);
+          end
+        end
+        ST_ALPHA_INV: begin
+          begin_mul(sq_m_reg, sq_e_reg, sq_m_reg, sq_e_reg, ST_ALPHA_MUL);
+        end
+        ST_ALPHA_MUL: begin
+          begin_mul(mul_m, mul_e, rho_m_reg, rho_e_reg, ST_ALPHA_SET);
+        end
+        ST_ALPHA_SET: begin
+          alpha_m_reg <= mul_m;
+          alpha_e_reg <= mul_e;
+          step_reg    <= step_reg + 1'b1;
+          last_reg    <= step_reg + 1'b1 == steps;
+          begin_pass(P_UPDATE, ST_AFTER_UPDATE);
+        end
+        ST_AFTER_UPDATE: begin
+          if (last_reg) begin
+            begin_pass(P_OUT, ST_ERR);
+          end else begin
+            sub_start <= 1'b1;
+            state_reg <= ST_SUB_WAIT;
+          end
+        end
+        ST_SUB_WAIT: begin
+          if (sub_done) begin
+            begin_pass(P_RHO, ST_RHO);
+          end
+        end
+        ST_RHO: begin
+          new_m_reg <= dot_m[PW-1:0];
+          new_e_reg <= dot_norm + rho_base;
+          if (!dot_positive) begin
+            begin_pass(P_OUT, ST_ERR);
+          end else if (init_reg) begin
+            rho_m_reg     <= dot_m[PW-1:0];
+            rho_e_reg     <= dot_norm + rho_base;
+            rho0_m_reg    <= dot_m[PW-1:0];
+            rho0_e_reg    <= dot_norm + rho_base;
+            beta_zero_reg <= 1'b1;
+            init_reg      <= 1'b0;
+            begin_pass(P_DIR, ST_AFTER_DIR);
+          end else begin
+            // Early exit against thresh 2^-32 r^H z at x0
+            begin_mul(thresh_m[PW-1:0], thresh_norm - S_THRESH, rho0_m_reg, rho0_e_reg, ST_EXIT);
+          end
+        end
+        ST_EXIT: begin
+          if (thresh != 32'd0 && (new_e_reg < mul_e || (new_e_reg == mul_e && new_m_reg < mul_m))) begin
+            begin_pass(P_OUT, ST_ERR);
+          end else begin
+            begin_rsqrt(rho_m_reg, rho_e_reg, ST_BETA_INV);
+          end
+        end
+        ST_BETA_INV: begin
+          begin_mul(sq_m_reg, sq_e_reg, sq_m_reg, sq_e_reg, ST_BETA_MUL);
+        end
+        ST_BETA_MUL: begin
+          begin_mul(mul_m, mul_e, new_m_reg, new_e_reg, ST_BETA_SET);
+        end
+        ST_BETA_SET: begin
+          beta_m_reg    <= mul_m;
+          beta_e_reg    <= mul_e;
+          beta_zero_reg <= 1'b0;
+          rho_m_reg     <= new_m_reg;
+          rho_e_reg     <= new_e_reg;
+          begin_pass(P_DIR, ST_AFTER_DIR);
+        end
+        ST_AFTER_DIR: begin
+          product_reg <= 1'b1;
+          state_reg   <= ST_CORR;
+        end
+        ST_ERR: begin
+          // T = |x|^2 kept, D = |x0 - x|^2 next
+          new_m_reg    <= dot_m[PW-1:0];
+          new_e_reg    <= dot_norm;
+          err_full_reg <= !dot_positive;
+          begin_pass(P_DIFF, ST_ERR_D);
+        end
+        ST_ERR_D: begin
+          err_zero_reg <= !dot_positive;
+          if (!dot_positive || err_full_reg) begin
+            state_reg <= ST_ERR_OUT;
+          end else begin
+            begin_rsqrt(dot_m[PW-1:0], dot_norm, ST_ERR_ROOT);
+          end
+        end
+        ST_ERR_ROOT: begin
+          // sqrt(D) = D rsqrt(D), then times rsqrt(T)
+          begin_mul(sq_m_reg, sq_e_reg, dot_m[PW-1:0], dot_norm, ST_ERR_T);
+        end
+        ST_ERR_T: begin
+          mul_x_m_reg <= mul_m;
+          mul_x_e_reg <= mul_e;
+          begin_rsqrt(new_m_reg, new_e_reg, ST_ERR_MUL);
+        end
+        ST_ERR_MUL: begin
+          mul_y_m_reg <= sq_m_reg;
+          mul_y_e_reg <= sq_e_reg;
+          after_reg   <= ST_ERR_OUT;
+          state_reg   <= ST_MUL;
+        end
+        ST_ERR_OUT: begin
+          state_reg <= ST_IDLE;
+          done      <= 1'b1;
+        end
+        ST_RSQRT_WAIT: begin
+          if (rsqrt_done) begin
+            sq_m_reg  <= rs_y[PW-1:0];
+            sq_e_reg  <= rs_y_e;
+            state_reg <= after_reg;
+          end
+        end
+        ST_MUL: begin
+          // Product registered at the end of this cycle
+          state_reg <= after_reg;
+        end
+        default: begin
+          state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(*) begin
+    rsqrt_data = rs_e_reg[0] ? {9'd0, rs_m_reg, 1'b0} : {10'd0, rs_m_reg};
+  end
+
+  always @(posedge clk) begin
+    if (rsqrt_valid) begin
+      rs_half_reg <= (rs_e_reg[0] ? rs_e_reg - 1 : rs_e_reg) >>> 1;
+    end
+  end
+
+  wire unused_high = ^{
+    dot_m[FIELD_W-1:PW],
+    thresh_m[FIELD_W-1:PW],
+    rs_y[FIELD_W-1:PW],
+    err_value[FIELD_W-1:16]
+  };
+
+endmodule
