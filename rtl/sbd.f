@@ -9,4 +9,35 @@ rtl/sbd_act_lane.v
 rtl/sbd_actuator.v
 rtl/sbd_regs.v
 rtl/sbd_chain.v
+rtl/sbd_divider.v
+rtl/sbd_xcorr.v
+rtl/sbd_align.v
+rtl/sbd_farrow.v
+rtl/sbd_reader.v
+rtl/sbd_stream.v
+rtl/sbd_capture.v
+rtl/sbd_isqrt.v
+rtl/sbd_corr_basis.v
+rtl/sbd_corr_lane.v
+rtl/sbd_corr_schedule.v
+rtl/sbd_corr_sums.v
+rtl/sbd_corr_tree.v
+rtl/sbd_correlator.v
+rtl/sbd_rsqrt_seed.v
+rtl/sbd_rsqrt.v
+rtl/sbd_solver_load.v
+rtl/sbd_solver_mac.v
+rtl/sbd_solver_ctrl.v
+rtl/sbd_solver_vec.v
+rtl/sbd_solver_update.v
+rtl/sbd_solver_pass.v
+rtl/sbd_solver_refine.v
+rtl/sbd_solver.v
+rtl/sbd_sqrt_rom.v
+rtl/sbd_tablegen.v
+rtl/sbd_coef_store.v
+rtl/sbd_verify_compare.v
+rtl/sbd_sequencer.v
+rtl/sbd_engine_regs.v
+rtl/sbd_engine.v
 rtl/sbd_dpd.v

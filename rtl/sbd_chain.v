@@ -13,6 +13,7 @@ module sbd_chain (
     input wire s_valid,
     output wire [`SBD_BEAT_W-1:0] m_data,
     output wire m_valid,
+    output wire [`SBD_BEAT_W-1:0] act_in_data,
     input wire [`SBD_CFR_CTRL_EN_W-1:0] cfr_enable,
     input wire [`SBD_CFR_CTRL_WIN_W-1:0] cfr_win,
     input wire [`SBD_SAMPLE_W-1:0] cfr_thr1,
@@ -136,6 +137,8 @@ module sbd_chain (
       .pulse_wr_data(pulse_wr_data),
       .pulse_rd_data(pulse_rd_data)
   );
+
+  assign act_in_data = cfr_data;
 
   // Actuator
   sbd_actuator u_actuator (

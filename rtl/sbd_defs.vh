@@ -81,6 +81,43 @@
 `define SBD_REG_ACT_STATUS  8'h28
 `define SBD_REG_COMMIT_BEAT 8'h2C
 `define SBD_REG_COMMIT      8'h30
+`define SBD_REG_GAIN_LIMIT  8'h34
+
+// Adaptation engine registers
+`define SBD_REG_SEQ_CTRL        16'h0040
+`define SBD_REG_SEQ_CMD         16'h0044
+`define SBD_REG_SEQ_STATUS      16'h0048
+`define SBD_REG_SETTLE          16'h004C
+`define SBD_REG_RETRY           16'h0050
+`define SBD_REG_CLIP_MAX        16'h0054
+`define SBD_REG_LOW_POWER       16'h0058
+`define SBD_REG_ALIGN_RATIO     16'h005C
+`define SBD_REG_LOADING         16'h0060
+`define SBD_REG_MU              16'h0064
+`define SBD_REG_REFINE          16'h0068
+`define SBD_REG_REFINE_THRESH   16'h006C
+`define SBD_REG_VERIFY_MARGIN   16'h0070
+`define SBD_REG_COMMIT_LEAD     16'h0074
+`define SBD_REG_DISCARD_TDD     16'h0080
+`define SBD_REG_DISCARD_OBS     16'h0084
+`define SBD_REG_DISCARD_CLIP    16'h0088
+`define SBD_REG_DISCARD_LOWPWR  16'h008C
+`define SBD_REG_ALIGN_DELAY     16'h0090
+`define SBD_REG_GAIN_I          16'h0094
+`define SBD_REG_GAIN_Q          16'h0098
+`define SBD_REG_DC_I            16'h009C
+`define SBD_REG_DC_Q            16'h00A0
+`define SBD_REG_RECIP_I         16'h00A4
+`define SBD_REG_RECIP_Q         16'h00A8
+`define SBD_REG_RECIP_SHIFT     16'h00AC
+`define SBD_REG_FARROW0         16'h00B0
+`define SBD_REG_FARROW1         16'h00B4
+`define SBD_REG_FARROW2         16'h00B8
+`define SBD_REG_FARROW3         16'h00BC
+`define SBD_REG_ITER_CYCLES     16'h00C0
+`define SBD_REG_UNREFINED_ERR   16'h00C4
+`define SBD_REG_MEM_ADDR        16'h00D0
+`define SBD_REG_MEM_DATA        16'h00D4
 
 // Reset values
 `define SBD_RST_CFR_THR     16'h7FFF
@@ -91,6 +128,41 @@
 `define SBD_IRQ_CFR_DROP    4
 `define SBD_IRQ_CFR_RESID   8
 `define SBD_IRQ_LATE_COMMIT 12
-`define SBD_IRQ_W           16
+`define SBD_IRQ_ITER_DONE   16
+`define SBD_IRQ_ROLLBACK    17
+`define SBD_IRQ_SKIPPED     18
+`define SBD_IRQ_PIVOT_FAIL  19
+`define SBD_IRQ_ALIGN_FAIL  20
+`define SBD_IRQ_W           21
+
+// Adaptation engine: coefficients, Q4.14 parts, I low and Q high
+`define SBD_COEFS           24
+`define SBD_COEF_W          18
+`define SBD_COEF_FRAC       14
+`define SBD_COEF_VEC_W      (`SBD_COEFS*2*`SBD_COEF_W)
+`define SBD_GAIN_LIMIT_W    16
+
+// Adaptation engine: captures, reader windows and accumulators
+`define SBD_CAP_BEAT_W      12
+`define SBD_CAP_BEATS       2731
+`define SBD_VERIFY_BEATS    776
+`define SBD_RD_INDEX_W      13
+`define SBD_GRAM_FIRST      5
+`define SBD_GRAM_COUNT      7683
+`define SBD_VERIFY_FIRST    8
+`define SBD_VERIFY_COUNT    2048
+`define SBD_PAIR_Z_W        32
+`define SBD_PAIR_Y_W        36
+`define SBD_ACC_ADDR_W      9
+`define SBD_ACC_DATA_W      192
+`define SBD_ACC_E           324
+`define SBD_ACC_X           325
+`define SBD_ACC_PART_W      96
+`define SBD_VERIFY_SUM_W    50
+`define SBD_SOL_ADDR_W      6
+`define SBD_SOL_DATA_W      64
+`define SBD_SOL_X0_BASE     32
+`define SBD_CORR_GRAM       2'd0
+`define SBD_CORR_VERIFY     2'd1
 
 `endif

@@ -2,8 +2,10 @@
 `include "sbd_regs.vh"
 
 // Seablite-DPD top: the beat counter, the stream handshakes, four transmit
-// chains and the register block. The datapath never stalls, so tready only
-// drops in reset and in the first cycle after it.
+// chains, the adaptation engine and the register block. The datapath never
+// stalls, so tready only drops in reset and in the first cycle after it.
+// Table writes and commits of the engine are merged here with those of
+// software, which the registers refuse for the chain the engine owns.
 module sbd_dpd (
     input wire clk,
     input wire rst_n,
@@ -65,11 +67,9 @@ module sbd_dpd (
 
   assign s_axis_tx_tready  = {CH{ready}};
   assign s_axis_obs_tready = ready;
-  assign m_obs_sel         = {`SBD_CHAIN_SEL_W{1'b0}};
 
-  // The observation stream feeds the adaptation engine, which is not part
-  // of this block yet, and pprot is ignored by the register map.
-  wire unused_inputs = &{1'b0, s_axis_obs_tdata, s_axis_obs_tvalid, s_apb_pprot};
+  // The register map ignores pprot
+  wire unused_inputs = &{1'b0, s_apb_pprot};
 
   // Chain and register connections
   wire [CH*EN_W-1:0] cfr_enable;
@@ -90,7 +90,8 @@ module sbd_dpd (
   wire [CH*TAPS_W-1:0] act_taps;
   wire [CH-1:0] commit_req;
   wire [CH*`SBD_BEAT_CNT_W-1:0] commit_beat;
-  wire [LANE_W-1:0] commit_lane;
+  wire [CH*LANE_W-1:0] commit_lane;
+  wire [CH-1:0] commit_busy;
   wire [CH-1:0] active_bank;
   wire [CH-1:0] commit_pending;
   wire [CH-1:0] commit_late;
@@ -103,48 +104,78 @@ module sbd_dpd (
   wire [CH-1:0] sat_pulse;
   wire [CH*`SBD_BEAT_W-1:0] chain_data;
   wire [CH-1:0] chain_valid;
+  wire [CH*`SBD_BEAT_W-1:0] act_in_data;
+
+  // Engine connections
+  wire [CH-1:0] owned;
+  wire [CH-1:0] commit_lock;
+  wire [CH-1:0] capture_window;
+  wire [CH-1:0] engine_tbl_wr_en;
+  wire [TABLE_SEL_W-1:0] engine_tbl_wr_table;
+  wire [`SBD_INDEX_W-1:0] engine_tbl_wr_entry;
+  wire [`SBD_TABLE_WORD_W-1:0] engine_tbl_wr_data;
+  wire [CH-1:0] engine_commit_req;
+  wire [`SBD_BEAT_CNT_W-1:0] engine_commit_beat;
+  wire [CH-1:0] init_done;
+  wire [`SBD_IRQ_W-`SBD_IRQ_ITER_DONE-1:0] engine_irq_event;
+  wire [`SBD_APB_ADDR_W-1:0] engine_setup_addr;
+  wire [`SBD_APB_DATA_W-1:0] engine_setup_wdata;
+  wire engine_hit;
+  wire [`SBD_APB_DATA_W-1:0] engine_rdata;
+  wire [`SBD_APB_ADDR_W-1:0] engine_access_addr;
+  wire [`SBD_APB_DATA_W-1:0] engine_access_wdata;
+  wire engine_access_write;
+  wire engine_err;
+  wire engine_wr_en;
+  wire engine_rd_en;
 
   // Chains
   genvar k;
   generate
     for (k = 0; k < CH; k = k + 1) begin : g_chain
+      // The engine has priority on its own chain
+      wire engine_write = engine_tbl_wr_en[k];
+      wire engine_commit = engine_commit_req[k];
+
       sbd_chain u_chain (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .beat_count    (beat_count_reg),
-          .s_data        (s_axis_tx_tdata[k*`SBD_BEAT_W+:`SBD_BEAT_W]),
-          .s_valid       (s_axis_tx_tvalid[k] & ready),
-          .m_data        (chain_data[k*`SBD_BEAT_W+:`SBD_BEAT_W]),
-          .m_valid       (chain_valid[k]),
-          .cfr_enable    (cfr_enable[k*EN_W+:EN_W]),
-          .cfr_win       (cfr_win[k*WIN_W+:WIN_W]),
-          .cfr_thr1      (cfr_thr1[k*`SBD_SAMPLE_W+:`SBD_SAMPLE_W]),
-          .cfr_thr2      (cfr_thr2[k*`SBD_SAMPLE_W+:`SBD_SAMPLE_W]),
-          .cfr_gain1     (cfr_gain1[k*`SBD_CFR_GAIN_W+:`SBD_CFR_GAIN_W]),
-          .cfr_gain2     (cfr_gain2[k*`SBD_CFR_GAIN_W+:`SBD_CFR_GAIN_W]),
-          .gen_busy      (gen_busy[k*BUSY_W+:BUSY_W]),
-          .drop1_inc     (drop1_inc[k*INC_W+:INC_W]),
-          .drop2_inc     (drop2_inc[k*INC_W+:INC_W]),
-          .pulse_wr_en   (pulse_wr_en[k]),
-          .pulse_addr    (pulse_addr),
-          .pulse_wr_data (pulse_wr_data),
-          .pulse_rd_data (pulse_rd_data[k*`SBD_CSAMPLE_W+:`SBD_CSAMPLE_W]),
-          .act_bypass    (act_bypass[k]),
-          .act_shift     (act_shift[k*`SBD_SHIFT_W+:`SBD_SHIFT_W]),
-          .act_taps      (act_taps[k*TAPS_W+:TAPS_W]),
-          .commit_req    (commit_req[k]),
-          .commit_beat   (commit_beat[k*`SBD_BEAT_CNT_W+:`SBD_BEAT_CNT_W]),
-          .commit_lane   (commit_lane),
-          .active_bank   (active_bank[k]),
+          .clk(clk),
+          .rst_n(rst_n),
+          .beat_count(beat_count_reg),
+          .s_data(s_axis_tx_tdata[k*`SBD_BEAT_W+:`SBD_BEAT_W]),
+          .s_valid(s_axis_tx_tvalid[k] & ready),
+          .m_data(chain_data[k*`SBD_BEAT_W+:`SBD_BEAT_W]),
+          .m_valid(chain_valid[k]),
+          .act_in_data(act_in_data[k*`SBD_BEAT_W+:`SBD_BEAT_W]),
+          .cfr_enable(cfr_enable[k*EN_W+:EN_W]),
+          .cfr_win(cfr_win[k*WIN_W+:WIN_W]),
+          .cfr_thr1(cfr_thr1[k*`SBD_SAMPLE_W+:`SBD_SAMPLE_W]),
+          .cfr_thr2(cfr_thr2[k*`SBD_SAMPLE_W+:`SBD_SAMPLE_W]),
+          .cfr_gain1(cfr_gain1[k*`SBD_CFR_GAIN_W+:`SBD_CFR_GAIN_W]),
+          .cfr_gain2(cfr_gain2[k*`SBD_CFR_GAIN_W+:`SBD_CFR_GAIN_W]),
+          .gen_busy(gen_busy[k*BUSY_W+:BUSY_W]),
+          .drop1_inc(drop1_inc[k*INC_W+:INC_W]),
+          .drop2_inc(drop2_inc[k*INC_W+:INC_W]),
+          .pulse_wr_en(pulse_wr_en[k]),
+          .pulse_addr(pulse_addr),
+          .pulse_wr_data(pulse_wr_data),
+          .pulse_rd_data(pulse_rd_data[k*`SBD_CSAMPLE_W+:`SBD_CSAMPLE_W]),
+          .act_bypass(act_bypass[k]),
+          .act_shift(act_shift[k*`SBD_SHIFT_W+:`SBD_SHIFT_W]),
+          .act_taps(act_taps[k*TAPS_W+:TAPS_W]),
+          .commit_req(commit_req[k] | engine_commit),
+          .commit_beat   (engine_commit ? engine_commit_beat :
+              commit_beat[k*`SBD_BEAT_CNT_W+:`SBD_BEAT_CNT_W]),
+          .commit_lane(engine_commit ? {LANE_W{1'b0}} : commit_lane[k*LANE_W+:LANE_W]),
+          .active_bank(active_bank[k]),
           .commit_pending(commit_pending[k]),
-          .commit_late   (commit_late[k]),
-          .tbl_wr_en     (tbl_wr_en[k]),
-          .tbl_wr_table  (tbl_wr_table),
-          .tbl_wr_entry  (tbl_wr_entry),
-          .tbl_wr_data   (tbl_wr_data),
+          .commit_late(commit_late[k]),
+          .tbl_wr_en(tbl_wr_en[k] | engine_write),
+          .tbl_wr_table(engine_write ? engine_tbl_wr_table : tbl_wr_table),
+          .tbl_wr_entry(engine_write ? engine_tbl_wr_entry : tbl_wr_entry),
+          .tbl_wr_data(engine_write ? engine_tbl_wr_data : tbl_wr_data),
           .resid_bound_sq(resid_bound_sq[k*BOUND_SQ_W+:BOUND_SQ_W]),
-          .resid_inc     (resid_inc[k*INC_W+:INC_W]),
-          .sat_pulse     (sat_pulse[k])
+          .resid_inc(resid_inc[k*INC_W+:INC_W]),
+          .sat_pulse(sat_pulse[k])
       );
     end
   endgenerate
@@ -152,50 +183,109 @@ module sbd_dpd (
   assign m_dac_data  = chain_data & {CH * `SBD_BEAT_W{rst_n}};
   assign m_dac_valid = chain_valid & {CH{rst_n}};
 
-  // Registers
-  sbd_regs u_regs (
+  // Adaptation engine
+  wire [`SBD_CHAIN_SEL_W-1:0] obs_sel;
+
+  assign m_obs_sel = obs_sel & {`SBD_CHAIN_SEL_W{rst_n}};
+
+  sbd_engine u_engine (
       .clk           (clk),
       .rst_n         (rst_n),
       .beat_count    (beat_count_reg),
-      .s_apb_psel    (s_apb_psel),
-      .s_apb_penable (s_apb_penable),
-      .s_apb_pwrite  (s_apb_pwrite),
-      .s_apb_paddr   (s_apb_paddr),
-      .s_apb_pwdata  (s_apb_pwdata),
-      .s_apb_pstrb   (s_apb_pstrb),
-      .s_apb_prdata  (s_apb_prdata),
-      .s_apb_pready  (s_apb_pready),
-      .s_apb_pslverr (s_apb_pslverr),
-      .irq           (irq),
-      .cfr_enable    (cfr_enable),
-      .cfr_win       (cfr_win),
-      .cfr_thr1      (cfr_thr1),
-      .cfr_thr2      (cfr_thr2),
-      .cfr_gain1     (cfr_gain1),
-      .cfr_gain2     (cfr_gain2),
-      .gen_busy      (gen_busy),
-      .drop1_inc     (drop1_inc),
-      .drop2_inc     (drop2_inc),
-      .pulse_wr_en   (pulse_wr_en),
-      .pulse_addr    (pulse_addr),
-      .pulse_wr_data (pulse_wr_data),
-      .pulse_rd_data (pulse_rd_data),
-      .act_bypass    (act_bypass),
-      .act_shift     (act_shift),
+      .dac_data      (chain_data),
+      .dac_valid     (chain_valid),
+      .act_in_data   (act_in_data),
+      .s_obs_data    (s_axis_obs_tdata),
+      .s_obs_valid   (s_axis_obs_tvalid & ready),
       .act_taps      (act_taps),
-      .commit_req    (commit_req),
-      .commit_beat   (commit_beat),
-      .commit_lane   (commit_lane),
-      .active_bank   (active_bank),
-      .commit_pending(commit_pending),
-      .commit_late   (commit_late),
-      .tbl_wr_en     (tbl_wr_en),
-      .tbl_wr_table  (tbl_wr_table),
-      .tbl_wr_entry  (tbl_wr_entry),
-      .tbl_wr_data   (tbl_wr_data),
-      .resid_bound_sq(resid_bound_sq),
-      .resid_inc     (resid_inc),
-      .sat_pulse     (sat_pulse)
+      .act_shift     (act_shift),
+      .act_pending   (commit_pending),
+      .commit_busy   (commit_busy),
+      .obs_sel       (obs_sel),
+      .owned         (owned),
+      .commit_lock   (commit_lock),
+      .capture_window(capture_window),
+      .tbl_wr_en     (engine_tbl_wr_en),
+      .tbl_wr_table  (engine_tbl_wr_table),
+      .tbl_wr_entry  (engine_tbl_wr_entry),
+      .tbl_wr_data   (engine_tbl_wr_data),
+      .commit_req    (engine_commit_req),
+      .commit_beat   (engine_commit_beat),
+      .init_done     (init_done),
+      .irq_event     (engine_irq_event),
+      .setup_addr    (engine_setup_addr),
+      .setup_wdata   (engine_setup_wdata),
+      .reg_hit       (engine_hit),
+      .reg_rdata     (engine_rdata),
+      .access_addr   (engine_access_addr),
+      .access_wdata  (engine_access_wdata),
+      .access_write  (engine_access_write),
+      .reg_err       (engine_err),
+      .reg_wr_en     (engine_wr_en),
+      .reg_rd_en     (engine_rd_en)
+  );
+
+  // Registers
+  sbd_regs u_regs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .beat_count         (beat_count_reg),
+      .s_apb_psel         (s_apb_psel),
+      .s_apb_penable      (s_apb_penable),
+      .s_apb_pwrite       (s_apb_pwrite),
+      .s_apb_paddr        (s_apb_paddr),
+      .s_apb_pwdata       (s_apb_pwdata),
+      .s_apb_pstrb        (s_apb_pstrb),
+      .s_apb_prdata       (s_apb_prdata),
+      .s_apb_pready       (s_apb_pready),
+      .s_apb_pslverr      (s_apb_pslverr),
+      .irq                (irq),
+      .cfr_enable         (cfr_enable),
+      .cfr_win            (cfr_win),
+      .cfr_thr1           (cfr_thr1),
+      .cfr_thr2           (cfr_thr2),
+      .cfr_gain1          (cfr_gain1),
+      .cfr_gain2          (cfr_gain2),
+      .gen_busy           (gen_busy),
+      .drop1_inc          (drop1_inc),
+      .drop2_inc          (drop2_inc),
+      .pulse_wr_en        (pulse_wr_en),
+      .pulse_addr         (pulse_addr),
+      .pulse_wr_data      (pulse_wr_data),
+      .pulse_rd_data      (pulse_rd_data),
+      .act_bypass         (act_bypass),
+      .act_shift          (act_shift),
+      .act_taps           (act_taps),
+      .commit_req         (commit_req),
+      .commit_beat        (commit_beat),
+      .commit_lane        (commit_lane),
+      .commit_busy        (commit_busy),
+      .active_bank        (active_bank),
+      .commit_pending     (commit_pending),
+      .commit_late        (commit_late),
+      .tbl_wr_en          (tbl_wr_en),
+      .tbl_wr_table       (tbl_wr_table),
+      .tbl_wr_entry       (tbl_wr_entry),
+      .tbl_wr_data        (tbl_wr_data),
+      .resid_bound_sq     (resid_bound_sq),
+      .resid_inc          (resid_inc),
+      .sat_pulse          (sat_pulse),
+      .owned              (owned),
+      .commit_lock        (commit_lock),
+      .capture_window     (capture_window),
+      .engine_tbl_wr_en   (engine_tbl_wr_en),
+      .init_done          (init_done),
+      .engine_irq_event   (engine_irq_event),
+      .engine_setup_addr  (engine_setup_addr),
+      .engine_setup_wdata (engine_setup_wdata),
+      .engine_hit         (engine_hit),
+      .engine_rdata       (engine_rdata),
+      .engine_access_addr (engine_access_addr),
+      .engine_access_wdata(engine_access_wdata),
+      .engine_access_write(engine_access_write),
+      .engine_err         (engine_err),
+      .engine_wr_en       (engine_wr_en),
+      .engine_rd_en       (engine_rd_en)
   );
 
 endmodule

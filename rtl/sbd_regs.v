@@ -5,7 +5,9 @@
 // We decode the address and capture the read data in the setup phase, then
 // check the access rules against the state of the access-phase cycle and
 // write at the edge that ends it, so pready and pslverr never wait. Table
-// and pulse writes leave here as one-cycle strobes to the chains.
+// and pulse writes leave here as one-cycle strobes to the chains. Engine
+// registers answer through the engine port, and the chain that an iteration
+// owns is closed to the software writes that would change its tables.
 module sbd_regs (
     input wire clk,
     input wire rst_n,
@@ -38,7 +40,8 @@ module sbd_regs (
     output wire [`SBD_CHAINS*`SBD_TABLES*2*`SBD_TAP_W-1:0] act_taps,
     output wire [`SBD_CHAINS-1:0] commit_req,
     output wire [`SBD_CHAINS*`SBD_BEAT_CNT_W-1:0] commit_beat,
-    output wire [`SBD_COMMIT_LANE_W-1:0] commit_lane,
+    output wire [`SBD_CHAINS*`SBD_COMMIT_LANE_W-1:0] commit_lane,
+    output wire [`SBD_CHAINS-1:0] commit_busy,
     input wire [`SBD_CHAINS-1:0] active_bank,
     input wire [`SBD_CHAINS-1:0] commit_pending,
     input wire [`SBD_CHAINS-1:0] commit_late,
@@ -48,7 +51,23 @@ module sbd_regs (
     output wire [`SBD_TABLE_WORD_W-1:0] tbl_wr_data,
     output wire [`SBD_CHAINS*2*(`SBD_SAMPLE_W+1)-1:0] resid_bound_sq,
     input wire [`SBD_CHAINS*$clog2(`SBD_LANES+1)-1:0] resid_inc,
-    input wire [`SBD_CHAINS-1:0] sat_pulse
+    input wire [`SBD_CHAINS-1:0] sat_pulse,
+    input wire [`SBD_CHAINS-1:0] owned,
+    input wire [`SBD_CHAINS-1:0] commit_lock,
+    input wire [`SBD_CHAINS-1:0] capture_window,
+    input wire [`SBD_CHAINS-1:0] engine_tbl_wr_en,
+    input wire [`SBD_CHAINS-1:0] init_done,
+    input wire [`SBD_IRQ_W-`SBD_IRQ_ITER_DONE-1:0] engine_irq_event,
+    output wire [`SBD_APB_ADDR_W-1:0] engine_setup_addr,
+    output wire [`SBD_APB_DATA_W-1:0] engine_setup_wdata,
+    input wire engine_hit,
+    input wire [`SBD_APB_DATA_W-1:0] engine_rdata,
+    output wire [`SBD_APB_ADDR_W-1:0] engine_access_addr,
+    output wire [`SBD_APB_DATA_W-1:0] engine_access_wdata,
+    output wire engine_access_write,
+    input wire engine_err,
+    output wire engine_wr_en,
+    output wire engine_rd_en
 );
 
   localparam CH = `SBD_CHAINS;
@@ -186,19 +205,24 @@ module sbd_regs (
   endgenerate
 
   wire [C_REGS-1:0] chain_reg_sel = (|chain_sel) ? offset_sel : {C_REGS{1'b0}};
-  wire              mapped = (|global_sel) | (|chain_reg_sel);
+  wire              mapped = (|global_sel) | (|chain_reg_sel) | engine_hit;
+
+  assign engine_setup_addr  = word_addr;
+  assign engine_setup_wdata = s_apb_pwdata;
 
   // Transfer captured in the setup phase
-  reg               access_reg;
-  reg               write_reg;
-  reg               strobe_ok_reg;
-  reg               mapped_reg;
-  reg  [G_REGS-1:0] global_sel_reg;
-  reg  [    CH-1:0] chain_sel_reg;
-  reg  [C_REGS-1:0] chain_reg_sel_reg;
-  reg  [DATA_W-1:0] wdata_reg;
-  reg  [DATA_W-1:0] rdata_reg;
-  reg  [DATA_W-1:0] read_value;
+  reg              access_reg;
+  reg              write_reg;
+  reg              strobe_ok_reg;
+  reg              mapped_reg;
+  reg [G_REGS-1:0] global_sel_reg;
+  reg [    CH-1:0] chain_sel_reg;
+  reg [C_REGS-1:0] chain_reg_sel_reg;
+  reg [DATA_W-1:0] wdata_reg;
+  reg [DATA_W-1:0] rdata_reg;
+  reg [ADDR_W-1:0] addr_reg;
+  reg              engine_sel_reg;
+  reg [DATA_W-1:0] read_value;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,6 +235,8 @@ module sbd_regs (
       chain_reg_sel_reg <= {C_REGS{1'b0}};
       wdata_reg         <= {DATA_W{1'b0}};
       rdata_reg         <= {DATA_W{1'b0}};
+      addr_reg          <= {ADDR_W{1'b0}};
+      engine_sel_reg    <= 1'b0;
     end else begin
       access_reg <= setup;
       if (setup) begin
@@ -222,6 +248,8 @@ module sbd_regs (
         chain_reg_sel_reg <= chain_reg_sel;
         wdata_reg         <= s_apb_pwdata;
         rdata_reg         <= s_apb_pwrite ? {DATA_W{1'b0}} : read_value;
+        addr_reg          <= word_addr;
+        engine_sel_reg    <= engine_hit;
       end
     end
   end
@@ -237,12 +265,18 @@ module sbd_regs (
       chain_reg_sel_reg[C_ACT_STATUS];
   wire rule_err = (|chain_rule_err) | tbl_err | pulse_err;
   wire write_err = ~strobe_ok_reg | read_only | rule_err;
-  wire err = ~mapped_reg | (write_reg & write_err);
+  wire err = ~mapped_reg | (write_reg & write_err) | (engine_sel_reg & engine_err);
   wire write_ok = access & write_reg & ~err;
 
-  assign s_apb_pready  = rst_n;
-  assign s_apb_pslverr = access_reg & err;
-  assign s_apb_prdata  = rdata_reg;
+  assign engine_access_addr  = addr_reg;
+  assign engine_access_wdata = wdata_reg;
+  assign engine_access_write = write_reg;
+  assign engine_wr_en        = write_ok & engine_sel_reg;
+  assign engine_rd_en        = access & ~write_reg & ~err & engine_sel_reg;
+
+  assign s_apb_pready        = rst_n;
+  assign s_apb_pslverr       = access_reg & err;
+  assign s_apb_prdata        = rdata_reg;
 
   wire [     G_REGS-1:0] global_wr = {G_REGS{write_ok}} & global_sel_reg;
   wire [     C_REGS-1:0] chain_reg_wr = {C_REGS{write_ok}} & chain_reg_sel_reg;
@@ -257,7 +291,7 @@ module sbd_regs (
 
   wire [         CH-1:0] tbl_store;
 
-  assign tbl_err = global_sel_reg[G_TBL_SLOPE] & commit_pending[tbl_chain_reg];
+  assign tbl_err = global_sel_reg[G_TBL_SLOPE] & (commit_busy[tbl_chain_reg] | owned[tbl_chain_reg]);
 
   generate
     for (k = 0; k < CH; k = k + 1) begin : g_tbl_store
@@ -326,19 +360,6 @@ module sbd_regs (
   assign pulse_addr    = pulse_tap_reg;
   assign pulse_wr_data = wdata_reg[PULSE_W-1:0];
 
-  // Commit lane, shared by the chains
-  reg [LANE_W-1:0] commit_lane_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      commit_lane_reg <= {LANE_W{1'b0}};
-    end else if (chain_reg_wr[C_COMMIT]) begin
-      commit_lane_reg <= wdata_reg[LANE_W-1:0];
-    end
-  end
-
-  assign commit_lane = commit_lane_reg;
-
   // Per-chain registers
   wire [CH*DATA_W-1:0] chain_rdata;
   wire [CH-1:0] drop_event;
@@ -360,6 +381,9 @@ module sbd_regs (
       reg [TAPS_W-1:0] taps_reg;
       reg [`SBD_BEAT_CNT_W-1:0] commit_beat_reg;
       reg commit_req_reg;
+      reg commit_held_reg;
+      reg [`SBD_BEAT_CNT_W-1:0] req_beat_reg;
+      reg [LANE_W-1:0] req_lane_reg;
       reg [BANKS-1:0] loaded_reg;
       reg [BANKS-1:0] loaded_next;
       reg [BOUND_W-1:0] bound_reg;
@@ -388,11 +412,11 @@ module sbd_regs (
       wire ctrl_err = sel[C_CFR_CTRL] & win_change & ((|enable_reg) | (|wr_enable));
       wire stage1_err = (sel[C_CFR_THR1] | sel[C_CFR_GAIN1]) & enable_reg[STAGE1];
       wire stage2_err = (sel[C_CFR_THR2] | sel[C_CFR_GAIN2]) & enable_reg[STAGE2];
-      wire taps_err = sel[C_ACT_TAPS] & ~bypass_reg;
-      wire shift_err = shift_change & ~(bypass_reg & wr_bypass);
+      wire taps_err = sel[C_ACT_TAPS] & (~bypass_reg | owned[k]);
+      wire shift_err = shift_change & (~(bypass_reg & wr_bypass) | owned[k]);
       wire bypass_err = bypass_clear & ~active_loaded;
       wire act_err = sel[C_ACT_CTRL] & (shift_err | bypass_err);
-      wire commit_err = sel[C_COMMIT] & (commit_pending[k] | (wr_lane >= LANES));
+      wire commit_err = sel[C_COMMIT] & (commit_busy[k] | commit_lock[k] | (wr_lane >= LANES));
 
       assign chain_rule_err[k] = ctrl_err | stage1_err | stage2_err | taps_err | act_err |
           commit_err;
@@ -431,6 +455,8 @@ module sbd_regs (
           if (wr[C_ACT_CTRL]) begin
             bypass_reg <= wr_bypass;
             shift_reg  <= wr_shift;
+          end else if (init_done[k]) begin
+            bypass_reg <= 1'b0;
           end
           if (wr[C_ACT_TAPS]) begin
             taps_reg <= wdata_reg[TAPS_W-1:0];
@@ -447,24 +473,48 @@ module sbd_regs (
         if (wr[C_ACT_TAPS] | (wr[C_ACT_CTRL] & shift_change)) begin
           loaded_next = {BANKS{1'b0}};
         end
-        if (tbl_store[k]) begin
+        if (tbl_store[k] | engine_tbl_wr_en[k]) begin
           loaded_next[~active_bank[k]] = 1'b1;
         end
+        if (init_done[k]) begin
+          loaded_next = {BANKS{1'b1}};
+        end
       end
+
+      // Commit request. A software commit that arrives while the engine
+      // captures this chain is held until the capture window has closed, so
+      // no swap lands inside a capture.
+      wire commit_release = commit_held_reg & ~capture_window[k];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          commit_req_reg  <= 1'b0;
+          commit_held_reg <= 1'b0;
+          req_beat_reg    <= {`SBD_BEAT_CNT_W{1'b0}};
+          req_lane_reg    <= {LANE_W{1'b0}};
+        end else begin
+          commit_req_reg <= (wr[C_COMMIT] & ~capture_window[k]) | commit_release;
+          commit_held_reg <= (wr[C_COMMIT] & capture_window[k]) | (commit_held_reg & ~commit_release);
+          if (wr[C_COMMIT]) begin
+            req_beat_reg <= commit_beat_reg;
+            req_lane_reg <= wr_lane;
+          end
+        end
+      end
+
+      assign commit_busy[k] = commit_pending[k] | commit_held_reg;
 
       // Commit request, counters and CFR bound
       always @(posedge clk) begin
         if (!rst_n) begin
-          loaded_reg     <= {BANKS{1'b0}};
-          commit_req_reg <= 1'b0;
-          drop1_reg      <= {CNT_W{1'b0}};
-          drop2_reg      <= {CNT_W{1'b0}};
-          resid_reg      <= {CNT_W{1'b0}};
-          bound_reg      <= RST_BOUND;
-          bound_sq_reg   <= RST_BOUND_SQ;
+          loaded_reg   <= {BANKS{1'b0}};
+          drop1_reg    <= {CNT_W{1'b0}};
+          drop2_reg    <= {CNT_W{1'b0}};
+          resid_reg    <= {CNT_W{1'b0}};
+          bound_reg    <= RST_BOUND;
+          bound_sq_reg <= RST_BOUND_SQ;
         end else begin
           loaded_reg <= loaded_next;
-          commit_req_reg <= wr[C_COMMIT];
           drop1_reg <= sat_add(wr[C_CFR_DROP1] ? {CNT_W{1'b0}} : drop1_reg, {1'b0, drop1_in});
           drop2_reg <= sat_add(
               wr[C_CFR_DROP2] ? {CNT_W{1'b0}} : drop2_reg, {1'b0, drop2_in} + {1'b0, resid_in}
@@ -500,7 +550,7 @@ module sbd_regs (
           offset_sel[C_ACT_TAPS]:    rdata[TAPS_W-1:0] = taps_reg;
           offset_sel[C_ACT_STATUS]: begin
             rdata[`SBD_ACT_STATUS_BANK]              = active_bank[k];
-            rdata[`SBD_ACT_STATUS_PENDING]           = commit_pending[k];
+            rdata[`SBD_ACT_STATUS_PENDING]           = commit_busy[k];
             rdata[`SBD_ACT_STATUS_LOADED_LSB+:BANKS] = loaded_reg;
           end
           offset_sel[C_COMMIT_BEAT]: rdata = commit_beat_reg;
@@ -521,7 +571,8 @@ module sbd_regs (
       assign act_shift[k*SHIFT_W+:SHIFT_W] = shift_reg;
       assign act_taps[k*TAPS_W+:TAPS_W] = taps_reg;
       assign commit_req[k] = commit_req_reg;
-      assign commit_beat[k*`SBD_BEAT_CNT_W+:`SBD_BEAT_CNT_W] = commit_beat_reg;
+      assign commit_beat[k*`SBD_BEAT_CNT_W+:`SBD_BEAT_CNT_W] = req_beat_reg;
+      assign commit_lane[k*LANE_W+:LANE_W] = req_lane_reg;
       assign resid_bound_sq[k*BOUND_SQ_W+:BOUND_SQ_W] = bound_sq_reg;
     end
   endgenerate
@@ -532,10 +583,11 @@ module sbd_regs (
   wire [IRQ_W-1:0] irq_event;
   wire [IRQ_W-1:0] irq_clear = global_wr[G_IRQ_STATUS] ? wdata_reg[IRQ_W-1:0] : {IRQ_W{1'b0}};
 
-  assign irq_event[`SBD_IRQ_ACT_SAT+:CH]     = sat_pulse;
-  assign irq_event[`SBD_IRQ_CFR_DROP+:CH]    = drop_event | resid_event;
-  assign irq_event[`SBD_IRQ_CFR_RESID+:CH]   = resid_event;
-  assign irq_event[`SBD_IRQ_LATE_COMMIT+:CH] = commit_late;
+  assign irq_event[`SBD_IRQ_ACT_SAT+:CH]       = sat_pulse;
+  assign irq_event[`SBD_IRQ_CFR_DROP+:CH]      = drop_event | resid_event;
+  assign irq_event[`SBD_IRQ_CFR_RESID+:CH]     = resid_event;
+  assign irq_event[`SBD_IRQ_LATE_COMMIT+:CH]   = commit_late;
+  assign irq_event[IRQ_W-1:`SBD_IRQ_ITER_DONE] = engine_irq_event;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -580,7 +632,7 @@ module sbd_regs (
         read_value[`SBD_PULSE_ADDR_CHAIN_LSB+:CHAIN_SEL_W] = pulse_chain_reg;
       end
       global_sel[G_PULSE_DATA]: read_value = pulse_rd_data[pulse_chain_reg*PULSE_W+:PULSE_W];
-      default:                  read_value = chain_read;
+      default:                  read_value = chain_read | engine_rdata;
     endcase
   end
 
