@@ -93,7 +93,8 @@ A capture is discarded, and the counter of its first reason incremented, when:
      - more than ``CLIP_MAX`` feedback samples have I or Q at -8192 or 8191
    * - low power
      - the mean ``|z|^2`` is below ``LOW_POWER``, taken as the sum over the
-       capture shifted right by 13 (main capture) or 11 (verify capture)
+       capture shifted right by 13 for a main capture and by 11 for a
+       capture shorter than 1,366 beats (the verify capture)
 
 A discarded capture is retried after ``HOLDOFF`` cycles, at most ``RETRIES``
 times in all, after which the chain is marked skipped for this round.

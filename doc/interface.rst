@@ -193,7 +193,7 @@ Global registers
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - ``[15:0]`` enable per status bit
+     - ``[20:0]`` enable per status bit
    * - 0x010
      - ``TBL_ADDR``
      - RW
@@ -473,6 +473,38 @@ first, with sign-extended 18-bit coefficient parts.
 
 The engine adds the interrupt sources ``ITER_DONE`` (bit 16), ``ROLLBACK``
 (17), ``SKIPPED`` (18), ``PIVOT_FAIL`` (19) and ``ALIGN_FAIL`` (20).
+
+The step field of ``SEQ_STATUS`` reads 0 (idle), 1 (select), 2 (capture),
+3 (align), 4 (correlate), 5 (solve), 6 (generate), 7 (verify before),
+8 (commit), 9 (verify after), 10 (decide) or 11 (initialise).
+
+Engine access rules
+~~~~~~~~~~~~~~~~~~~
+
+These writes answer ``pslverr`` and change nothing:
+
+- ``SEQ_CTRL`` with mode 3, ``REFINE`` above 20, ``COMMIT_LEAD`` above 256,
+  and ``GAIN_LIMIT`` above 32767 or while an iteration owns its chain;
+- ``SEQ_CMD`` with start or initialise while the engine is busy, or with
+  both bits at once;
+- ``MEM_DATA`` with a memory number above 6, a read of memories 0, 1, 2, 5
+  or 6 while the engine is busy, and a write to any memory other than the
+  current coefficients, or to them while an iteration owns the chain;
+- a shadow-table write, ``ACT_TAPS`` write or shift change for a chain that
+  an iteration owns, and a ``COMMIT`` for such a chain between its generate
+  and decide steps.
+
+Only accepted ``MEM_DATA`` accesses step the address. A stop request is
+ignored during initialise. A software commit for the chain under capture is
+held, with its point and lane, until the capture has ended, and counts as
+pending meanwhile. If its point has passed by then, it is taken as a late
+commit. A capture starts only when the chain has had no commit pending for
+16 cycles. A ``RETRY`` count of zero gives one try.
+
+An iteration that ends early, by a skipped capture, a failed alignment or a
+pivot failure, raises its status bit but not ``ITER_DONE``, and leaves
+``ITER_CYCLES`` as it was. A failed verify capture or alignment rolls the
+commit back, raising ``ROLLBACK`` and ``ITER_DONE``.
 
 Interrupt
 ~~~~~~~~~

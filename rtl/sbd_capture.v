@@ -77,6 +77,8 @@ module sbd_capture (
   localparam integer BEAT_POW_W = POW_W + 2;
   localparam integer POWER_W = 45;
   localparam integer POWER_SHIFT = 13;
+  localparam integer SHORT_POWER_SHIFT = 11;
+  localparam [11:0] SHORT_CAPTURE_BEATS = 12'd1366;
 
   genvar lane;
 
@@ -85,6 +87,10 @@ module sbd_capture (
   reg [ADDR_W-1:0] capture_left_reg;
   reg [ADDR_W-1:0] capture_word_reg;
   reg [COUNT_W-1:0] limit_reg;
+
+  // A verify capture holds about a quarter of the samples of a main capture,
+  // so its power sum is scaled by 2^-11 instead of 2^-13 to give the mean
+  reg short_reg;
 
   wire unit_busy;
   wire capture_start = start && !unit_busy && (beats != {ADDR_W{1'b0}});
@@ -95,8 +101,10 @@ module sbd_capture (
       capture_left_reg <= {ADDR_W{1'b0}};
       capture_word_reg <= {ADDR_W{1'b0}};
       limit_reg <= {COUNT_W{1'b0}};
+      short_reg <= 1'b0;
     end else if (capture_start) begin
       capture_reg <= 1'b1;
+      short_reg <= (beats < SHORT_CAPTURE_BEATS);
       capture_left_reg <= beats;
       capture_word_reg <= {ADDR_W{1'b0}};
       limit_reg <= {2'b00, beats} + {1'b0, beats, 1'b0};
@@ -227,7 +235,8 @@ module sbd_capture (
   reg done_reg;
 
   wire [POWER_W-POWER_SHIFT-1:0] power_mean = power_reg[POWER_W-1:POWER_SHIFT];
-  wire power_low = (power_mean < low_power);
+  wire [POWER_W-SHORT_POWER_SHIFT-1:0] short_power_mean = power_reg[POWER_W-1:SHORT_POWER_SHIFT];
+  wire power_low = short_reg ? (short_power_mean < {2'b00, low_power}) : (power_mean < low_power);
 
   // Beat power and the first reason among TDD, observation and clipping
   reg beat_valid_reg;

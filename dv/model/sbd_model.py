@@ -62,6 +62,38 @@ REG_ACT_STATUS = 0x28
 REG_COMMIT_BEAT = 0x2C
 REG_COMMIT = 0x30
 
+REG_GAIN_LIMIT = 0x34
+RST_GAIN_LIMIT = 24576
+IRQ_MASK = 0x1FFFFF
+
+# Adaptation engine registers: reset value, writable bits (None for read-only
+# or write-only command), largest value accepted. The model keeps the engine
+# idle, so only their reset values and access rules are modelled.
+ENGINE_REGS = {
+    0x040: (0, 0xFF33, 0xFF32),
+    0x044: (0, None, None),
+    0x048: (0, None, None),
+    0x04C: (512, 0xFFFF, 0xFFFF),
+    0x050: (0x04000003, 0xFFFF000F, MAX32),
+    0x054: (16, 0xFFFF, 0xFFFF),
+    0x058: (0x00100000, MAX32, MAX32),
+    0x05C: (20, 0xFF, 0xFF),
+    0x060: (2, 0xFF, 0xFF),
+    0x064: (0x8000, 0xFFFF, 0xFFFF),
+    0x068: (12, 0x1F, 20),
+    0x06C: (0x100, MAX32, MAX32),
+    0x070: (3277, 0xFFFF, 0xFFFF),
+    0x074: (64, 0x1FF, 256),
+    0x080: (0, 0, None),
+    0x084: (0, 0, None),
+    0x088: (0, 0, None),
+    0x08C: (0, 0, None),
+}
+ENGINE_RO = list(range(0x090, 0x0C8, 4))
+REG_SEQ_CMD = 0x044
+REG_MEM_ADDR = 0x0D0
+REG_MEM_DATA = 0x0D4
+
 IRQ_ACT_SAT = 0
 IRQ_CFR_DROP = 4
 IRQ_CFR_RESID = 8
@@ -352,10 +384,12 @@ class _Segment:
               for k in range(CHAINS)]
         irq_en = []
         irq_clr = []
-        reg = dict(irq_en=0, tbl_addr=0, tbl_gain=0, tbl_slope=0, pulse_addr=0)
+        reg = dict(irq_en=0, tbl_addr=0, tbl_gain=0, tbl_slope=0, pulse_addr=0, mem_addr=0)
+        engine = {addr: value[0] for addr, value in ENGINE_REGS.items()}
         creg = [dict(ctrl=0, thr1=RST_THR, thr2=RST_THR, gain1=GAIN_UNITY,
                      gain2=GAIN_UNITY, act=RST_ACT_CTRL, taps=RST_ACT_TAPS,
-                     commit_beat=0, loaded=[False, False]) for _ in range(CHAINS)]
+                     commit_beat=0, gain_limit=RST_GAIN_LIMIT, loaded=[False, False])
+                for _ in range(CHAINS)]
 
         def pending(k, cyc):
             return any(c0 + 1 <= cyc <= n + 3 for c0, n, _, _ in ch[k]["commits"])
@@ -387,11 +421,11 @@ class _Segment:
                     if not write:
                         deferred.append((index, "status", None, C - 1))
                     elif strb == 0xF:
-                        irq_clr.append((C, data & 0xFFFF))
+                        irq_clr.append((C, data & IRQ_MASK))
                 elif off == REG_IRQ_ENABLE:
                     rdata = reg["irq_en"]
                     if write and strb == 0xF:
-                        reg["irq_en"] = data & 0xFFFF
+                        reg["irq_en"] = data & IRQ_MASK
                         irq_en.append((C + 1, reg["irq_en"]))
                 elif off == REG_TBL_ADDR:
                     rdata = reg["tbl_addr"]
@@ -443,6 +477,28 @@ class _Segment:
                         else:
                             rdata = None
                     reg["pulse_addr"] = (a & 0x3000) | ((a + 1) & 0x7F)
+                elif off in ENGINE_REGS:
+                    reset_value, bits, largest = ENGINE_REGS[off]
+                    rdata = 0 if off == REG_SEQ_CMD else engine[off]
+                    if write and off == REG_SEQ_CMD:
+                        raise ModelError("the model keeps the adaptation engine idle")
+                    if write and bits is None:
+                        ok = False
+                    elif write and bits == 0:
+                        engine[off] = 0
+                    elif write and strb == 0xF:
+                        if (data & bits) > largest or ((data >> 0) & 3) == 3 and off == 0x040:
+                            ok = False
+                        else:
+                            engine[off] = data & bits
+                elif off in ENGINE_RO:
+                    ok = not write
+                elif off == REG_MEM_ADDR:
+                    rdata = reg["mem_addr"]
+                    if write and strb == 0xF:
+                        reg["mem_addr"] = data & 0x3FFFFF
+                elif off == REG_MEM_DATA:
+                    raise ModelError("engine memories are not modelled")
                 else:
                     ok, rdata = False, 0
             else:
@@ -507,6 +563,13 @@ class _Segment:
                     rdata = r["commit_beat"]
                     if write and strb == 0xF:
                         r["commit_beat"] = data
+                elif off == REG_GAIN_LIMIT:
+                    rdata = r["gain_limit"]
+                    if write and strb == 0xF:
+                        if (data & 0xFFFF) > 0x7FFF or data >> 16:
+                            ok = False
+                        else:
+                            r["gain_limit"] = data
                 elif off == REG_COMMIT:
                     rdata = 0
                     if write and strb == 0xF:

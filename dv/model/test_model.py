@@ -262,7 +262,7 @@ def test_cfr_access_rules():
     w(sm.REG_ID, 0, True)
     w(ca(0, sm.REG_ACT_STATUS), 0, True)
     expect[seq.r(0x01C)] = (0, True)
-    expect[seq.r(ca(0, 0x34))] = (0, True)
+    expect[seq.r(ca(0, 0x38))] = (0, True)
     expect[seq.r(0x500)] = (0, True)
     r(sm.REG_ID | 3, sm.BLOCK_ID)
 

@@ -1066,9 +1066,28 @@ def registers():
     case.read(reg(1, CFR_THR2) | 2, 0x7FFF)
     case.read(BEAT_COUNT | 1, case.now - 1)
 
+    # Adaptation engine registers, idle
+    engine_resets = [(0x040, 0), (0x048, 0), (0x04C, 512), (0x050, 0x04000003), (0x054, 16),
+                     (0x058, 0x00100000), (0x05C, 20), (0x060, 2), (0x064, 0x8000), (0x068, 12),
+                     (0x06C, 0x100), (0x070, 3277), (0x074, 64), (0x080, 0), (0x084, 0),
+                     (0x088, 0), (0x08C, 0), (0x0C0, 0), (0x0D0, 0)]
+    for addr, value in engine_resets:
+        case.read(addr, value)
+    for k in range(CHAINS):
+        case.read(reg(k, 0x34), 24576)
+    for addr, good, bad in [(0x068, 20, 21), (0x074, 256, 257), (reg(1, 0x34), 0x7FFF, 0x8000),
+                            (0x040, 0x2, 0x3)]:
+        case.write(addr, bad, err=True)
+        case.write(addr, good)
+        case.read(addr, good)
+    case.write(0x040, 0)
+    case.write(0x048, 1, err=True)
+
     # Read-write bits
-    rw = [(IRQ_ENABLE, 0xFFFF), (TBL_ADDR, 0x31FF), (TBL_GAIN, MAX32),
-          (PULSE_ADDR, 0x307F)]
+    rw = [(IRQ_ENABLE, 0x1FFFFF), (TBL_ADDR, 0x31FF), (TBL_GAIN, MAX32),
+          (PULSE_ADDR, 0x307F), (0x04C, 0xFFFF), (0x050, 0xFFFF000F), (0x054, 0xFFFF),
+          (0x058, MAX32), (0x05C, 0xFF), (0x060, 0xFF), (0x064, 0xFFFF), (0x06C, MAX32),
+          (0x070, 0xFFFF)]
     for k in range(CHAINS):
         rw += [(reg(k, off), 0xFFFF) for off in (CFR_THR1, CFR_THR2, CFR_GAIN1, CFR_GAIN2)]
         rw += [(reg(k, ACT_TAPS), MAX32), (reg(k, COMMIT_BEAT), MAX32)]
@@ -1133,7 +1152,7 @@ def registers():
     case.read(reg(2, ACT_STATUS), 0)
 
     # Unmapped addresses
-    holes = [0x01C, 0x028, 0x02C, 0x030, 0x0FC, 0x134, 0x238, 0x3FC, 0x4F0, 0x500,
+    holes = [0x01C, 0x028, 0x02C, 0x030, 0x078, 0x0C8, 0x0D8, 0x0FC, 0x138, 0x238, 0x3FC, 0x4F0, 0x500,
              0x504, 0x600, 0x1000, 0x8000, 0xFFFC]
     for addr in holes:
         case.read(addr, 0, err=True)
