@@ -215,6 +215,7 @@ SUITES = {
     "unit_capture": [sys.executable, "dv/unit/capture/run.py"],
     "unit_correlator": [sys.executable, "dv/unit/correlator/run.py"],
     "unit_solver": [sys.executable, "dv/unit/solver/run.py"],
+    "cfr_target_figures": [sys.executable, "dv/tests/cases_cfr.py"],
 }
 
 

@@ -1,0 +1,294 @@
+"""CFR cases: PAPR and EVM target on OFDM, random and directed generator overload."""
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path[:0] = [os.path.join(HERE, "..", "model"), HERE]
+
+import sbd_aclr as aclr
+import sbd_model as sm
+import sbd_waveform as wf
+from cases_directed import spec_drops
+from cases_stream import (CFR_COUNTERS, CHAINS, DRAIN, LANES, Program, closing_reads, db_above,
+                          finish, load_pulse, setup_cfr)
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+
+PAPR_TARGET_DB = 7.5
+EVM_TARGET = 0.025
+
+
+# PAPR and EVM target
+
+# Both thresholds sit just under the PAPR target, because the samples that the
+# CFR leaves reach about 0.04 dB above the stage 2 threshold
+TARGET_RMS = 0.32
+TARGET_THRESHOLD_DB = 7.45
+TARGET_WINDOW = 2
+TARGET_BEATS = 16800
+
+
+def target_figures(tvalid, tdata, result, start, last):
+    """PAPR of the DAC output and EVM against the input, per chain, over beats start .. last - 1."""
+    figures = []
+    for chain in range(CHAINS):
+        accepted = tvalid[start:last, chain]
+        reference = tdata[start:last, chain][accepted]
+        output = result["dac_data"][start + sm.DP_LAT:last + sm.DP_LAT, chain][accepted]
+        if not result["dac_valid"][start + sm.DP_LAT:last + sm.DP_LAT, chain][accepted].all():
+            raise AssertionError(f"chain {chain} lost an accepted beat")
+        figures.append((aclr.papr(output), aclr.evm(reference, output), 3 * len(output)))
+    return figures
+
+
+def cfr_target():
+    """Both CFR stages on 2 x 100 MHz OFDM, PAPR and EVM against the target."""
+    threshold = db_above(TARGET_RMS, TARGET_THRESHOLD_DB)
+    pulse = wf.cfr_pulse()
+    program = Program()
+    for chain in range(CHAINS):
+        load_pulse(program, chain, pulse)
+        setup_cfr(program, chain, threshold, threshold, window=TARGET_WINDOW)
+    start = program.cycle
+    last = start + TARGET_BEATS
+
+    data = np.zeros((last, CHAINS, LANES, 2), np.int64)
+    for chain in range(CHAINS):
+        modulation = "256qam" if chain % 2 == 0 else "64qam"
+        wave = wf.ofdm_2x100(3 * TARGET_BEATS, rms=TARGET_RMS, seed=80 + chain,
+                             modulation=modulation, filtered=True)
+        data[start:, chain] = wf.to_beats(wave)
+    valid = np.zeros((last, CHAINS), bool)
+    valid[start:] = True
+
+    closing_reads(program, last + DRAIN, CFR_COUNTERS)
+    case = finish(program, valid, data, last, [(chain, threshold) for chain in range(CHAINS)])
+
+    result = sm.SbdModel().run(case[0], case[1], case[2])
+    figures = target_figures(case[0], case[1], result, start, last)
+    papr = max(f[0] for f in figures)
+    evm = max(f[1] for f in figures)
+    lines = [f"cfr_target: T1 = T2 = {threshold} ({TARGET_THRESHOLD_DB} dB above an input RMS "
+             f"of {TARGET_RMS}), window {TARGET_WINDOW}, gains {sm.GAIN_UNITY}, actuator bypass"]
+    for chain, (chain_papr, chain_evm, samples) in enumerate(figures):
+        lines.append(f"chain {chain}: PAPR {chain_papr:.2f} dB at 0.01 %, EVM {100 * chain_evm:.2f} %, "
+                     f"{samples} samples")
+    lines.append(f"worst: PAPR {papr:.2f} dB (target {PAPR_TARGET_DB}), "
+                 f"EVM {100 * evm:.2f} % (target {100 * EVM_TARGET:.1f})")
+    os.makedirs(os.path.join(ROOT, "build"), exist_ok=True)
+    with open(os.path.join(ROOT, "build", "cfr_target.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    # The runner copies the first docstring line into meta.txt
+    cfr_target.__doc__ = (f"Both CFR stages on 2 x 100 MHz OFDM, worst chain PAPR {papr:.2f} dB "
+                          f"at 0.01 %, EVM {100 * evm:.2f} %")
+    cfr_target.figures = (papr, evm)
+    return case
+
+
+# Random overload
+
+def random_pulse(rng):
+    angle = rng.uniform(0, 2 * np.pi)
+    base = wf.cfr_pulse(bandwidth=rng.uniform(70e6, 120e6))[:, 0]
+    pulse = np.stack([np.round(base * np.cos(angle)), np.round(base * np.sin(angle))], -1)
+    pulse[sm.PEAK_TAP] = (32767, 0)
+    return pulse.astype(np.int64)
+
+
+def peak_train(rng, samples, low, high):
+    """Bursts of single-sample peaks 1 to 24 samples apart, amplitudes in [low, high]."""
+    x = np.zeros((samples, 2), np.int64)
+    position = int(rng.integers(0, 60))
+    while position < samples:
+        burst_end = position + int(rng.integers(300, 1200))
+        while position < min(burst_end, samples):
+            amplitude = rng.uniform(low, high)
+            angle = rng.uniform(0, 2 * np.pi)
+            x[position] = (round(amplitude * np.cos(angle)), round(amplitude * np.sin(angle)))
+            position += int(rng.integers(1, 25))
+        position += int(rng.integers(50, 400))
+    return x
+
+
+def overload_random(seed):
+    rng = np.random.default_rng(seed)
+    program = Program()
+    settings = []
+    for chain in range(CHAINS):
+        load_pulse(program, chain, random_pulse(rng))
+        thr2 = int(rng.integers(7000, 18000))
+        thr1 = int(np.clip(thr2 + rng.integers(-3000, 5000), 4000, 24000))
+        window = int(rng.integers(1, 5))
+        gain1, gain2 = (int(g) for g in rng.integers(14000, 30000, 2))
+        setup_cfr(program, chain, thr1, thr2, window, gain1, gain2)
+        settings.append((thr1, thr2, window))
+    start = program.cycle + 4
+    last = start + 3000
+
+    # Low noise under the peak trains, random TDD gaps on every chain
+    data = np.zeros((last, CHAINS, LANES, 2), np.int64)
+    for chain in range(CHAINS):
+        thr1, thr2, _ = settings[chain]
+        noise = rng.normal(0, 0.1 * thr2, (3 * last, 2)).round().astype(np.int64)
+        train = peak_train(rng, 3 * last, 0.8 * min(thr1, thr2), min(1.8 * max(thr1, thr2), 32000))
+        x = np.where(np.any(train != 0, axis=1)[:, None], train, noise)
+        data[:, chain] = np.clip(x, -32768, 32767).reshape(last, LANES, 2)
+    valid = wf.random_valid(rng, last, mean_on=500, mean_off=50)
+    valid[:start] = False
+
+    # Stage 1 goes off and on again in traffic, stage 2 stays on for the bound check
+    for cycle in range(start + 400, last - 400, 700):
+        chain = int(rng.integers(0, CHAINS))
+        window = settings[chain][2]
+        program.at(cycle)
+        program.chain_write(chain, sm.REG_CFR_CTRL, ((window - 1) << 4) | 2)
+        program.chain_read(chain, sm.REG_CFR_DROP1)
+        program.at(cycle + int(rng.integers(20, 200)))
+        program.chain_write(chain, sm.REG_CFR_CTRL, ((window - 1) << 4) | 3)
+
+    closing_reads(program, last + DRAIN, CFR_COUNTERS)
+    case = finish(program, valid, data, last, [(chain, s[1]) for chain, s in enumerate(settings)])
+
+    # The train must overload both stages of every chain
+    state = sm.SbdModel().run(case[0], case[1], case[2])["state"]
+    for chain, counts in enumerate(state["chains"]):
+        if counts["drop1"] < 20 or counts["drop2"] - counts["resid"] < 5:
+            raise AssertionError(f"chain {chain} is not overloaded: drop1 {counts['drop1']}, "
+                                 f"drop2 {counts['drop2']}, resid {counts['resid']}")
+    return case
+
+
+def overload_random_101():
+    """Random dense peak trains with random settings and TDD gaps, seed 101."""
+    return overload_random(101)
+
+
+def overload_random_202():
+    """Random dense peak trains with random settings and TDD gaps, seed 202."""
+    return overload_random(202)
+
+
+def overload_random_303():
+    """Random dense peak trains with random settings and TDD gaps, seed 303."""
+    return overload_random(303)
+
+
+# Directed lane overload
+
+LANES_AMPLITUDE = 22000
+
+
+def spec_allocations(x, T, W):
+    """Block, offset and generator of every allocation of an always-enabled stage on x."""
+    p = x[:, 0] * x[:, 0] + x[:, 1] * x[:, 1]
+    at = lambda i: int(p[i]) if 0 <= i < len(p) else 0
+    qualified = [at(i) > T * T and all(at(i) > at(i - k) for k in range(1, W + 1))
+                 and all(at(i) >= at(i + k) for k in range(1, W + 1)) for i in range(len(p))]
+    free_from = [0] * sm.GENS
+    allocations = []
+    for block in range(len(p) // 6):
+        offsets = [o for o in range(6) if qualified[6 * block + o]]
+        if not offsets:
+            continue
+        generator = next((g for g in range(sm.GENS) if free_from[g] <= block), None)
+        if generator is None:
+            continue
+        winner = max(offsets, key=lambda o: (at(6 * block + o), -o))
+        free_from[generator] = block + sm.GEN_BLOCKS
+        allocations.append((block, winner, generator))
+    return allocations
+
+
+def lane_train(x, first_block, blocks, losers, rng):
+    """Winner of block first_block + i at offset 5 - i % 6, with a smaller loser when asked.
+
+    Winners step back one offset per block, so neighbouring peaks stay at least
+    five samples apart and the stage sees one peak per block plus the loser.
+    """
+    for i in range(blocks):
+        block = first_block + i
+        offset = 5 - i % 6
+        scale = 1.0 + 0.15 * rng.random()
+        angle = rng.uniform(0, 2 * np.pi)
+        amplitude = LANES_AMPLITUDE * scale
+        x[6 * block + offset] = (round(amplitude * np.cos(angle)), round(amplitude * np.sin(angle)))
+        if losers:
+            spare = [o for o in (offset - 3, offset + 3, offset - 2, offset + 2) if 0 <= o < 6]
+            angle = rng.uniform(0, 2 * np.pi)
+            amplitude *= 0.85
+            x[6 * block + spare[0]] = (round(amplitude * np.cos(angle)),
+                                       round(amplitude * np.sin(angle)))
+
+
+def overload_lanes():
+    """Winning peaks in every block offset in turn while all generators are busy, both stages."""
+    rng = np.random.default_rng(90)
+
+    # Chain 0 stage 1 only, chain 1 stage 2 only, chains 2 and 3 both stages
+    config = [(1, 1, 12000, 0x7FFF), (2, 1, 0x7FFF, 12000), (3, 1, 11000, 14000),
+              (3, 2, 14000, 11000)]
+    pulse = wf.cfr_pulse()
+    program = Program()
+    for chain, (enable, window, thr1, thr2) in enumerate(config):
+        load_pulse(program, chain, pulse)
+        setup_cfr(program, chain, thr1, thr2, window, enable=enable)
+    start = program.cycle + 4
+    first_block = start // 2 + 4
+    blocks = 4 * sm.GEN_BLOCKS + 6
+    last = 2 * (first_block + blocks) + 200
+
+    data = np.zeros((last, CHAINS, LANES, 2), np.int64)
+    for chain, (enable, window, thr1, thr2) in enumerate(config):
+        x = np.zeros((3 * last, 2), np.int64)
+        lane_train(x, first_block + chain, blocks, window == 1, rng)
+        data[:, chain] = x.reshape(last, LANES, 2)
+    valid = np.zeros((last, CHAINS), bool)
+    valid[start:] = True
+
+    closing_reads(program, last + DRAIN, CFR_COUNTERS)
+    bounds = [(chain, c[3]) for chain, c in enumerate(config) if c[0] & 2]
+    case = finish(program, valid, data, last, bounds)
+
+    # Single-stage chains against the spec: drops and allocations at every offset
+    result = sm.SbdModel().run(case[0], case[1], case[2])
+    for chain, stage in ((0, 1), (1, 2)):
+        enable, window, thr1, thr2 = config[chain]
+        threshold = thr1 if stage == 1 else thr2
+        x = np.where(case[0][:, chain, None, None], case[1][:, chain], 0).reshape(-1, 2)
+        counts = result["state"]["chains"][chain]
+        drops = counts["drop1"] if stage == 1 else counts["drop2"] - counts["resid"]
+        want = spec_drops(x, threshold, window, 0, len(x) // 6)
+        if drops != want:
+            raise AssertionError(f"chain {chain} stage {stage} drops: model {drops}, spec {want}")
+        allocations = spec_allocations(x, threshold, window)
+        offsets = {offset for _, offset, _ in allocations}
+        busy_blocks = blocks - len(allocations)
+        if offsets != set(range(6)) or busy_blocks < 3 * (sm.GEN_BLOCKS - sm.GENS):
+            raise AssertionError(f"chain {chain} covers offsets {sorted(offsets)} with "
+                                 f"{busy_blocks} busy blocks")
+    return case
+
+
+CASES = [
+    ("cfr_target", cfr_target),
+    ("cfr_overload_random_101", overload_random_101),
+    ("cfr_overload_random_202", overload_random_202),
+    ("cfr_overload_random_303", overload_random_303),
+    ("cfr_overload_lanes", overload_lanes),
+]
+
+
+# The targets are checked apart from the bit-exact case, so that a missed
+# target never hides a mismatch between the block and the model
+if __name__ == "__main__":
+    cfr_target()
+    papr, evm = cfr_target.figures
+    print(f"PAPR {papr:.2f} dB (target {PAPR_TARGET_DB}), EVM {100 * evm:.2f} % "
+          f"(target {100 * EVM_TARGET:.1f})")
+    met = papr <= PAPR_TARGET_DB and evm <= EVM_TARGET
+    print("1 passed, 0 failed" if met else "0 passed, 1 failed")
+    sys.exit(0 if met else 1)
+
