@@ -167,7 +167,11 @@ def farrow_coefs(mu):
 
 
 def farrow(y, d_int, h):
-    """Interpolated feedback y'(n) for every n of y, counting y as zero outside the capture."""
+    """Interpolated feedback y'(n) with two fractional bits, for every n of y.
+
+    Samples outside the capture read as zero, so the last few outputs see the
+    zeros past the end of y.
+    """
     yI, yQ = parts(y)
     h = np.asarray(h, np.int64)
     n = len(yI)
@@ -175,7 +179,7 @@ def farrow(y, d_int, h):
     for v in (yI, yQ):
         pad = np.concatenate([[0], v, np.zeros(d_int + 2, np.int64)])
         acc = sum(h[k + 1] * pad[1 + d_int + k:1 + d_int + k + n] for k in range(-1, 3))
-        out.append(clamp18((acc + (1 << 15)) >> 16))
+        out.append(clamp18((acc + (1 << 13)) >> 14))
     return cplx(*out)
 
 
@@ -198,13 +202,36 @@ def gain_dc(z, y1, window=FIT_WINDOW):
     return G, d
 
 
-def reader(z, y1, G=None, d=None, inv=None):
-    """Aligned feedback as 18-bit Q2.15 from the given G, d and 1/|G|^2, or from the float fit."""
+def reciprocal(G):
+    """W and S with W 2^-S close to 1/G and the larger part of W in [2^15, 2^16)."""
+    inv = 1 / complex(G)
+    shift = 16 - math.frexp(max(abs(inv.real), abs(inv.imag)))[1]
+    while True:
+        W = inv * 2.0 ** shift
+        W = complex(math.floor(W.real + 0.5), math.floor(W.imag + 0.5))
+        if max(abs(W.real), abs(W.imag)) < 1 << 16:
+            return W, shift
+        shift -= 1
+
+
+def reader(y1, d, W, S):
+    """Aligned feedback clamp18(((y' - d) W + 2^(S-1)) >> S) with integer d, W and S."""
+    yI, yQ = parts(y1)
+    dI, dQ = parts(d)
+    wI, wQ = parts(W)
+    S = int(S)
+    eI, eQ = yI - dI, yQ - dQ
+    half = 1 << (S - 1) if S > 0 else 0
+    re = (eI * wI - eQ * wQ + half) >> S
+    im = (eI * wQ + eQ * wI + half) >> S
+    return cplx(clamp18(re), clamp18(im))
+
+
+def reader_float(z, y1, G=None, d=None):
+    """Float reference of the reader, (y' - d) / G rounded, from the float fit unless given."""
     if G is None:
         G, d = gain_dc(z, y1)
-        inv = 1.0 / abs(G) ** 2
-    yI, yQ = parts(y1)
-    v = (cplx(yI, yQ) - d) * np.conj(G) * inv
+    v = (np.asarray(y1, complex) - d) / G
     return cplx(clamp18(np.floor(v.real + 0.5)), clamp18(np.floor(v.imag + 0.5)))
 
 

@@ -1,6 +1,7 @@
 """Stimulus for Seablite-DPD: NR-like OFDM, CFR pulse, tables and APB sequences."""
 
 import numpy as np
+from scipy import signal
 from py3gpp.configs.nrCarrierConfig import nrCarrierConfig
 from py3gpp.nrOFDMModulate import nrOFDMModulate
 from py3gpp.nrSymbolModulate import nrSymbolModulate
@@ -11,6 +12,9 @@ FS = 983_040_000
 SCS_KHZ = 30
 NRB = 273
 BITS_PER_SYMBOL = {"qpsk": 2, "16qam": 4, "64qam": 6, "256qam": 8}
+CARRIER_OFFSET = 50e6
+CHANNEL_CUTOFF = 49.6e6
+FILTER_CLIP = 0.95
 
 
 # Waveforms
@@ -29,16 +33,45 @@ def nr_carrier(n, seed, modulation="256qam"):
     return wave[start:start + n]
 
 
-def ofdm_2x100(n, rms=0.18, seed=1, modulation="256qam"):
+def channel_filter(taps=2049):
+    """Band-pass FIR over both carriers, a Kaiser low-pass shifted to -50 and +50 MHz."""
+    lowpass = signal.firwin(taps, CHANNEL_CUTOFF, window=("kaiser", 8.0), fs=FS)
+    k = np.arange(taps) - taps // 2
+    return lowpass * 2 * np.cos(2 * np.pi * CARRIER_OFFSET / FS * k)
+
+
+def circular_filter(x, h):
+    """Zero-phase circular convolution of x with the odd-length FIR h."""
+    kernel = np.zeros(len(x), complex)
+    kernel[:len(h)] = h
+    kernel = np.roll(kernel, -(len(h) // 2))
+    return np.fft.ifft(np.fft.fft(x) * np.fft.fft(kernel))
+
+
+def ofdm_2x100(n, rms=0.18, seed=1, modulation="256qam", filtered=False):
     """Two 100 MHz carriers at -50 and +50 MHz, as (n, 2) int I/Q in Q1.15.
 
     rms is the RMS amplitude relative to full scale. Samples beyond full
-    scale are clipped.
+    scale are clipped. With filtered, the record passes the channel filter,
+    then one clip-and-filter pass limits the magnitude before the final
+    rounding, so that the box clip at full scale hardly ever acts.
     """
     t = np.arange(n)
     wave = np.zeros(n, complex)
-    for k, f in enumerate((-50e6, 50e6)):
+    for k, f in enumerate((-CARRIER_OFFSET, CARRIER_OFFSET)):
         wave += nr_carrier(n, seed * 2 + k, modulation) * np.exp(2j * np.pi * f / FS * t)
+
+    # Circular filtering also removes the jump between the end and the start,
+    # so a filtered record can be played in a loop
+    if filtered:
+        h = channel_filter()
+        wave = circular_filter(wave, h)
+        wave *= rms * 32768 / np.sqrt(np.mean(np.abs(wave) ** 2))
+        limit = FILTER_CLIP * 32767
+        mag = np.abs(wave)
+        wave = np.where(mag > limit, wave * limit / np.maximum(mag, 1.0), wave)
+        wave = circular_filter(wave, h)
+
     wave *= rms * 32768 / np.sqrt(np.mean(np.abs(wave) ** 2))
     iq = np.stack([wave.real, wave.imag], axis=-1)
     return np.clip(np.round(iq), -32768, 32767).astype(np.int64)

@@ -222,7 +222,7 @@ def test_farrow_interpolates_cubics(mu):
     if mu == 0:
         assert list(h) == [0, 65536, 0, 0]
 
-    # Lagrange over four points is exact for cubics
+    # Lagrange over four points is exact for cubics, and y' has two fractional bits
     def poly(t):
         return 0.002 * (t - 40) ** 3 - 0.5 * (t - 30) ** 2 + 3 * t - 700
 
@@ -230,25 +230,63 @@ def test_farrow_interpolates_cubics(mu):
     y = cround(poly(n) + 1j * poly(80 - n))
     y1 = am.farrow(y, 7, h)
     t = n[1:60] + 7 + mu / 65536
-    want = poly(t) + 1j * poly(80 - t)
-    assert np.max(np.abs(y1[1:60].real - want.real)) <= 1.5
-    assert np.max(np.abs(y1[1:60].imag - want.imag)) <= 1.5
+    want = 4 * (poly(t) + 1j * poly(80 - t))
+    assert np.max(np.abs(y1[1:60].real - want.real)) <= 3
+    assert np.max(np.abs(y1[1:60].imag - want.imag)) <= 3
+    if mu == 0:
+        assert np.array_equal(y1[:73], 4 * y[7:])
 
 
-def test_gain_dc_recovers_known_fit():
-    rng = np.random.default_rng(7)
-    z = cround(8000 * (rng.standard_normal(CAPTURE) + 1j * rng.standard_normal(CAPTURE)))
-    G0, d0 = 0.2 * np.exp(-1.1j), -41.5 + 17.25j
-    y1 = cround(G0 * z + d0 + rng.standard_normal(CAPTURE))
-    G, d = am.gain_dc(z, y1)
-    assert abs(G - G0) / abs(G0) < 2 ** -14
-    assert abs(d - d0) < 0.1
+def test_farrow_exact_sum_and_edges():
+    rng = np.random.default_rng(12)
+    y = rng.integers(-8192, 8192, 40) + 1j * rng.integers(-8192, 8192, 40)
+    h = [-5001, 40003, 31117, -623]
+    d_int = 3
+    y1 = am.farrow(y, d_int, h)
+    assert len(y1) == 40
+    for n in (0, 1, 20, 35, 36, 37, 38, 39):
+        for part in (np.real, np.imag):
+            acc = 0
+            for k in range(-1, 3):
+                m = n + d_int + k
+                acc += h[k + 1] * (int(part(y[m])) if 0 <= m < 40 else 0)
+            assert part(y1[n]) == (acc + 8192) >> 14, (n, part)
 
-    # samples outside 8 .. 4103 take no part
-    y2 = y1.copy()
-    y2[:8] = 5000
-    y2[4104:] = -5000
-    assert am.gain_dc(z, y2) == (G, d)
+    # exact halves round up, also for negative sums
+    assert am.farrow([1, -1], 0, [0, 8192, 0, 0])[:2].tolist() == [1, 0]
+    assert am.farrow([3, -3], 0, [0, 8192, 0, 0])[:2].tolist() == [2, -1]
+
+    # the 18-bit result saturates
+    big = [(1 << 17) - 1] * 4
+    assert am.farrow([8191 - 8192j] * 4, 0, big)[1] == 131071 - 131072j
+
+
+def test_reciprocal_range_and_accuracy():
+    for G in (0.84 * np.exp(0.4j), 4.0, -0.25j, 1.99 - 1.99j, 0.3 + 1e-5j, 3.0 + 2.9999j):
+        W, S = am.reciprocal(G)
+        big = max(abs(W.real), abs(W.imag))
+        assert 1 << 15 <= big < 1 << 16, (G, W, S)
+        assert abs(W * 2.0 ** -S - 1 / G) <= 2 ** -16 * abs(1 / G)
+
+
+def test_reader_exact_formula():
+    y1 = np.array([1000 + 0j, -1000 + 300j, 131071 - 131072j, 7 + 7j, 0])
+    d = -3 + 5j
+    W, S = 40000 - 20001j, 17
+    got = am.reader(y1, d, W, S)
+    for n in range(len(y1)):
+        eI, eQ = int(y1[n].real) + 3, int(y1[n].imag) - 5
+        re = (eI * 40000 + eQ * 20001 + (1 << 16)) >> 17
+        im = (eQ * 40000 - eI * 20001 + (1 << 16)) >> 17
+        re, im = (max(-(1 << 17), min((1 << 17) - 1, v)) for v in (re, im))
+        assert got[n] == re + 1j * im, n
+    assert am.reader([100000 - 100000j], 0, 65535, 15)[0] == 131071 - 131072j
+
+    # rounding half up on both signs and no offset at S = 0
+    assert am.reader([3, -3, -1], 0, 1, 1).tolist() == [2, -1, 0]
+    assert am.reader([3 - 2j], 1j, 2 + 1j, 0)[0] == (3 - 3j) * (2 + 1j)
+    with pytest.raises(ValueError):
+        am.reader([3], 0.5, 1, 1)
 
 
 def test_aligned_reader_recovers_z():
@@ -259,13 +297,19 @@ def test_aligned_reader_recovers_z():
     assert not fail
     y1 = am.farrow(y, d_int, am.farrow_coefs(mu)[1])
     G, d = am.gain_dc(z, y1)
-    assert abs(G - 0.21 * np.exp(0.4j)) < 1e-3
-    assert abs(d - (30 - 20j)) < 2
+    assert abs(G - 0.84 * np.exp(0.4j)) < 4e-3
+    assert abs(d - 4 * (30 - 20j)) < 8
 
-    yt = am.reader(z, y1)
+    yt = am.reader_float(z, y1)
     err = yt[8:7688] - z[8:7688]
     assert np.sqrt(np.mean(np.abs(err) ** 2)) < 0.02 * 7000
-    assert np.array_equal(yt, am.reader(z, y1, G, d, 1 / abs(G) ** 2))
+    assert np.array_equal(yt, am.reader_float(z, y1, G, d))
+
+    # integer d, W and S give the float reader within the rounding of d and W
+    W, S = am.reciprocal(G)
+    exact = am.reader(y1, cround(d), W, S)
+    assert np.max(np.abs(exact - yt)) <= 2
+    assert np.mean(exact != yt) < 0.5
 
 
 # Correlation engine

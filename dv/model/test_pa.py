@@ -167,3 +167,27 @@ def test_drive_and_spectral_regrowth():
     after = sa.aclr(sp.pa(x))
     for side in ("lower_dbc", "upper_dbc"):
         assert after[side] > before[side] + 6
+
+
+@pytest.mark.parametrize("rms", [0.18, 0.32])
+def test_filtered_source_aclr(rms):
+    import sbd_aclr as sa
+    import sbd_waveform as wf
+
+    iq = wf.ofdm_2x100(6 * 32768, rms=rms, seed=3, filtered=True)
+    x = sp.beats_to_complex(iq)
+    assert abs(np.sqrt(np.mean(np.abs(x) ** 2)) - rms) < 1e-3 * rms
+    assert 9.0 < sa.papr(x) < 10.5
+    result = sa.aclr(x)
+    assert max(result["lower_dbc"], result["upper_dbc"]) <= -60
+    low, high = result["carrier_power"]
+    assert abs(10 * np.log10(low / high)) < 0.3
+    assert (low + high) / np.mean(np.abs(x) ** 2) > 0.99
+
+    # played in a loop, the jump from the last sample to the first is as clean
+    looped = sa.aclr(np.roll(x, len(x) // 2))
+    assert max(looped["lower_dbc"], looped["upper_dbc"]) <= -60
+
+    # the unfiltered source of the same seed is held back by its own leakage
+    plain = sa.aclr(sp.beats_to_complex(wf.ofdm_2x100(6 * 32768, rms=rms, seed=3)))
+    assert max(plain["lower_dbc"], plain["upper_dbc"]) > -50

@@ -122,32 +122,13 @@ def discard_rule(zi, zq, yi, yq, beats, tx_valid, obs_valid, clip_max, low_power
             return 1, 2
     n = 3 * beats
     power = int(np.sum(zi[:n] * zi[:n] + zq[:n] * zq[:n]))
-    if (power >> 13) < low_power:
+    if (power >> (11 if beats < 1366 else 13)) < low_power:
         return 1, 3
     return 0, 0
 
 
-# Spec reading of the interpolator and the reader
-
-def farrow_spec(yi, yq, d_int, h, n_range):
-    out = []
-    for part in (yi, yq):
-        acc = np.zeros(len(n_range), np.int64)
-        for k in range(-1, 3):
-            idx = n_range + d_int + k
-            vals = np.where((idx >= 0) & (idx < len(part)), part[np.clip(idx, 0, len(part) - 1)], 0)
-            acc += int(h[k + 1]) * vals
-        out.append((acc + (1 << 13)) >> 14)
-    return out
-
-
-def reader_spec(y1i, y1q, d, w, s):
-    ei, eq = y1i - d[0], y1q - d[1]
-    re = ei * w[0] - eq * w[1]
-    im = ei * w[1] + eq * w[0]
-    half = (1 << (s - 1)) if s > 0 else 0
-    return (np.clip((re + half) >> s, -(1 << 17), (1 << 17) - 1),
-            np.clip((im + half) >> s, -(1 << 17), (1 << 17) - 1))
+def interpolate(yi, yq, d_int, h):
+    return model.parts(model.farrow(model.cplx(yi, yq), d_int, h))
 
 
 def s18(v):
@@ -194,7 +175,7 @@ def parse_align(fields):
 
 def check_fit(name, res, zi, zq, yi, yq, window):
     n_range = np.arange(window.start, window.stop)
-    y1i, y1q = farrow_spec(yi, yq, res["d_int"], res["h"], np.arange(SAMPLES))
+    y1i, y1q = interpolate(yi, yq, res["d_int"], res["h"])
     z = model.cplx(zi, zq)
     y1 = model.cplx(y1i, y1q)
     G, d = model.gain_dc(z, y1, window)
@@ -213,7 +194,8 @@ def check_pairs(name, out, first, count, zi, zq, y1i, y1q, res):
     pairs = [f for f in out if f[0] == "pair"]
     check(f"{name}/pair_count", len(pairs) == count, f"{len(pairs)} of {count}")
     n = np.arange(first, first + count)
-    ti, tq = reader_spec(y1i[n], y1q[n], res["d"], res["w"], res["s"])
+    ti, tq = model.parts(model.reader(model.cplx(y1i[n], y1q[n]), complex(*res["d"]),
+                                      complex(*res["w"]), res["s"]))
     bad = 0
     for j, f in enumerate(pairs[:count]):
         zw, yw, last = int(f[1], 16), int(f[2], 16), int(f[3])
@@ -284,7 +266,7 @@ def alignment_case(name, rng, delay, gain, dc, noise, verify=False, dump=False):
             lim = 3 * VERIFY_BEATS
             pad = np.zeros(SAMPLES - lim, np.int64)
             vi, vq, wi, wq = (np.r_[a[:lim], pad] for a in (vi, vq, wi, wq))
-            y1i_v, y1q_v = farrow_spec(wi, wq, vres["d_int"], vres["h"], np.arange(SAMPLES))
+            y1i_v, y1q_v = interpolate(wi, wq, vres["d_int"], vres["h"])
             G, d = model.gain_dc(model.cplx(vi, vq), model.cplx(y1i_v, y1q_v), slice(8, 2056))
             g_hw = complex(*vres["g"]) / 65536
             check(f"{name}/verify_gain", abs(g_hw - G) < TOL * abs(G), f"{g_hw} vs {G}")
@@ -305,6 +287,11 @@ def discard_case(name, rng, beats, clip_max, low_power, tx_off=(), obs_off=(), c
         tv[w] = 0
     for w in obs_off:
         ov[w] = 0
+    if low_power < 0:
+        # Between the means scaled by 2^-11 and by 2^-13, so only the right shift passes
+        n = 3 * beats
+        power = int(np.sum(zi[:n] * zi[:n] + zq[:n] * zq[:n]))
+        low_power = ((power >> 11) + (power >> 13)) // 2
     stim = os.path.join(BUILD, f"{name}.stim")
     write_stim(stim, zi, zq, yi, yq, beats, tv, ov)
     out = simulate(name, [f"cap {beats} {clip_max} {low_power} {stim}", f"dump {beats}"])
@@ -350,6 +337,8 @@ def main():
     discard_case("clip", rng, BEATS, 3, 0, clip_at=(10, 20, 30, 40, 50), obs_off=(2500,))
     discard_case("clip_limit", rng, BEATS, 5, 0, clip_at=(10, 20, 30, 40, 50))
     discard_case("low_power", rng, BEATS, 20, 1 << 27, noise=1.0)
+    discard_case("power_shift_verify", rng, 776, 20, -1, noise=1.0)
+    discard_case("power_shift_main", rng, BEATS, 20, -1, noise=1.0)
     discard_case("verify_short", rng, VERIFY_BEATS, 20, 0)
     fail_case("uncorrelated", rng)
     print(f"{results['passed']} passed, {results['failed']} failed")
