@@ -1,0 +1,460 @@
+#!/usr/bin/env python3
+"""Closed-loop cases: sbd_dpd between OFDM sources and the PA and receiver models."""
+import argparse
+import glob
+import os
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+BUILD = os.path.join(ROOT, "build", "loop")
+sys.path[:0] = [os.path.join(ROOT, "dv", "model"), os.path.join(ROOT, "dv", "tests")]
+
+import sbd_aclr as sa  # noqa: E402
+import sbd_model as sm  # noqa: E402
+import sbd_pa as sp  # noqa: E402
+import sbd_waveform as wf  # noqa: E402
+from cases_stream import Program, commit, load_pulse, load_tables, setup_cfr  # noqa: E402
+
+CHAINS = sm.CHAINS
+PERIOD = 65536
+DRIVE_RMS = 0.32
+THRESHOLD = 24576
+CFR_WINDOW = 2
+SEEDS = (3, 4, 5, 6)
+BASELINE_TOLERANCE_DB = 0.5
+ACLR_TARGET_DBC = -45.0
+ITERATIONS_PER_CHAIN = 4
+ITER_BUDGET = 250_000
+ITER_TIMEOUT = 800_000
+STOP_TIMEOUT = 300_000
+SIM_TIMEOUT = 6 * 3600
+
+# Adaptation engine registers
+REG_SEQ_CTRL = 0x040
+REG_SEQ_CMD = 0x044
+REG_SEQ_STATUS = 0x048
+REG_DISCARD = (0x080, 0x084, 0x088, 0x08C)
+REG_ALIGN_DELAY = 0x090
+REG_GAIN_I = 0x094
+REG_GAIN_Q = 0x098
+REG_ITER_CYCLES = 0x0C0
+REG_UNREFINED_ERR = 0x0C4
+REG_MEM_ADDR = 0x0D0
+REG_MEM_DATA = 0x0D4
+REG_GAIN_LIMIT = 0x34
+MEM_CURRENT = 3
+SEQ_CONTINUOUS = 2
+SEQ_START, SEQ_STOP = 1, 2
+SEQ_BUSY = 1 << 8
+IRQ_ENGINE = 0x1F << 16
+IRQ_NAMES = ("ITER_DONE", "ROLLBACK", "SKIPPED", "PIVOT_FAIL", "ALIGN_FAIL")
+
+# Reads of values not known in advance are logged, not compared
+ANY = 0
+
+
+class Script(Program):
+    """APB program with the extra commands of tb_loop."""
+
+    def __init__(self):
+        super().__init__()
+        self.extra = []
+        self.waits = 0
+
+    def read(self, addr, mask=ANY, value=0):
+        self.cmds.append(("R", self.cycle, addr, value, mask))
+        self.cycle += 2
+
+    def wait(self, addr, mask, value, timeout, not_equal=False):
+        self.cmds.append(("WAITNZ" if not_equal else "WAIT", self.cycle, addr, mask, value, timeout))
+        self.waits += timeout
+        self.cycle += 2
+
+    def dump(self, length, chains=0xF):
+        self.cmds.append(("DUMP", self.cycle, length, chains))
+        self.cycle += length
+
+    def text(self):
+        lines = []
+        for command in self.cmds:
+            kind, cycle = command[0], command[1]
+            if kind == "W":
+                lines.append(f"W {cycle} {command[2]:04x} {command[3] & 0xFFFFFFFF:08x} f 0")
+            elif kind == "R":
+                lines.append(f"R {cycle} {command[2]:04x} {command[3]:08x} {command[4]:08x} 0")
+            elif kind == "WAIT":
+                lines.append(f"WAIT {cycle} {command[2]:04x} {command[3]:08x} {command[4]:08x} "
+                             f"{command[5]}")
+            elif kind == "WAITNZ":
+                lines.append(f"WAITNZ {cycle} {command[2]:04x} {command[3]:08x} {command[5]}")
+            else:
+                lines.append(f"DUMP {cycle} {command[2]} {command[3]:x}")
+        return "\n".join(lines) + "\n"
+
+
+# Stimulus and script
+
+def stimulus(chain, tdd=None):
+    """One period of the clean drive signal of a chain, as beats, and tvalid."""
+    iq = wf.ofdm_2x100(3 * PERIOD, rms=DRIVE_RMS, seed=SEEDS[chain], filtered=True)
+    valid = np.ones(PERIOD, bool)
+    if tdd:
+        period, on = tdd
+        valid = np.arange(PERIOD) % period < on
+    return wf.to_beats(iq), valid
+
+
+def write_stimulus(folder, chain, beats, valid):
+    words = (beats[..., 1] & 0xFFFF) << 16 | (beats[..., 0] & 0xFFFF)
+    with open(os.path.join(folder, f"stim{chain}.hex"), "w") as handle:
+        for v, (w0, w1, w2) in zip(valid.tolist(), words.tolist()):
+            handle.write(f"{int(v)} {w2:08x}{w1:08x}{w0:08x}\n")
+
+
+def setup_chains(script):
+    pulse = wf.cfr_pulse()
+    script.read(sm.REG_ID, 0xFFFFFFFF, sm.BLOCK_ID)
+    for chain in range(CHAINS):
+        load_pulse(script, chain, pulse)
+        setup_cfr(script, chain, THRESHOLD, THRESHOLD, CFR_WINDOW)
+
+
+def steady_window(script):
+    """Dump one stimulus period of every chain once the CFR has settled."""
+    script.at(PERIOD + sm.DP_LAT)
+    script.dump(PERIOD)
+
+
+def closing_reads(script):
+    for chain in range(CHAINS):
+        for offset in (sm.REG_CFR_DROP1, sm.REG_CFR_DROP2, sm.REG_CFR_RESID, sm.REG_ACT_CTRL,
+                       sm.REG_ACT_STATUS):
+            script.read(sm.chain_addr(chain, offset))
+    script.read(sm.REG_IRQ_STATUS)
+
+
+def baseline_script():
+    script = Script()
+    setup_chains(script)
+    steady_window(script)
+    closing_reads(script)
+    return script
+
+
+def identity_coefficients(script, chain):
+    script.write(REG_MEM_ADDR, (chain << 20) | (MEM_CURRENT << 16))
+    for column in range(24):
+        script.write(REG_MEM_DATA, 16384 if column == 0 else 0)
+        script.write(REG_MEM_DATA, 0)
+
+
+def adapt_script():
+    script = Script()
+    setup_chains(script)
+
+    # Identity tables in both banks, matching current coefficients, then bypass off
+    gains, slopes = wf.identity_tables()
+    for chain in range(CHAINS):
+        identity_coefficients(script, chain)
+        load_tables(script, chain, gains, slopes)
+        commit(script, chain, 0)
+        script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 2000)
+        load_tables(script, chain, gains, slopes)
+        script.read(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0xF, 0xD)
+        script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), 0)
+
+    script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
+    script.write(REG_SEQ_CTRL, SEQ_CONTINUOUS | (0xF << 8))
+    script.write(REG_SEQ_CMD, SEQ_START)
+    for _ in range(ITERATIONS_PER_CHAIN * CHAINS):
+        script.wait(sm.REG_IRQ_STATUS, IRQ_ENGINE, 0, ITER_TIMEOUT, not_equal=True)
+        for addr in (sm.REG_IRQ_STATUS, REG_SEQ_STATUS, REG_ITER_CYCLES, REG_UNREFINED_ERR,
+                     REG_ALIGN_DELAY, REG_GAIN_I, REG_GAIN_Q):
+            script.read(addr)
+        script.write(sm.REG_IRQ_STATUS, IRQ_ENGINE)
+
+    script.write(REG_SEQ_CMD, SEQ_STOP)
+    script.wait(REG_SEQ_STATUS, SEQ_BUSY, 0, STOP_TIMEOUT)
+    script.at(script.cycle + 2 * sm.DP_LAT)
+    script.dump(PERIOD)
+    for addr in REG_DISCARD:
+        script.read(addr)
+    closing_reads(script)
+    return script
+
+
+CASES = {
+    "baseline": dict(script=baseline_script, tdd=None),
+    "adapt": dict(script=adapt_script, tdd=None),
+}
+
+
+def write_case(name):
+    folder = os.path.join(BUILD, "cases", name)
+    os.makedirs(folder, exist_ok=True)
+    stims = []
+    for chain in range(CHAINS):
+        beats, valid = stimulus(chain, CASES[name]["tdd"])
+        write_stimulus(folder, chain, beats, valid)
+        stims.append((beats, valid))
+    script = CASES[name]["script"]()
+    with open(os.path.join(folder, "cmds.txt"), "w") as handle:
+        handle.write(script.text())
+    cycles = script.cycle + 2
+    with open(os.path.join(folder, "meta.txt"), "w") as handle:
+        handle.write(f"cycles {cycles}\nwatchdog {cycles + script.waits}\n")
+    return folder, stims
+
+
+# Build and run
+
+def build():
+    binary = os.path.join(BUILD, "obj", "Vtb_loop")
+    sources = ["-f", "rtl/sbd.f"] + sorted(glob.glob("dv/checkers/*.sv", root_dir=ROOT))
+    sources += ["dv/tb/tb_pa.sv", "dv/tb/tb_orx.sv", "dv/tb/tb_loop.sv"]
+    # The loop runs for millions of cycles: -O1 costs about 40 s more to build
+    # than -O0 and runs about six times faster
+    command = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2",
+               "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
+               "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "tb_loop",
+               "--Mdir", os.path.relpath(os.path.join(BUILD, "obj"), ROOT), "-Irtl"] + sources
+
+    stamp = os.path.join(BUILD, "command.txt")
+    inputs = glob.glob("rtl/*", root_dir=ROOT) + sources[2:]
+    if os.path.exists(binary) and os.path.exists(stamp):
+        with open(stamp) as handle:
+            same = handle.read() == " ".join(command)
+        newest = max(os.path.getmtime(os.path.join(ROOT, path)) for path in inputs)
+        if same and newest < os.path.getmtime(binary):
+            return binary
+
+    os.makedirs(BUILD, exist_ok=True)
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    with open(os.path.join(BUILD, "build.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode != 0 or not os.path.exists(binary):
+        print("BUILD ERROR, see build/loop/build.log")
+        return None
+    with open(stamp, "w") as handle:
+        handle.write(" ".join(command))
+    return binary
+
+
+def simulate(binary, folder, name):
+    command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
+               "+verilator+quiet"]
+    start = time.time()
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                                timeout=SIM_TIMEOUT)
+        log = result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        log = f"FAIL {name} timeout after {SIM_TIMEOUT} s\n"
+    elapsed = time.time() - start
+    with open(os.path.join(folder, "sim.log"), "w") as handle:
+        handle.write(log)
+    verdict = next((line for line in log.splitlines() if line.startswith(("PASS", "FAIL"))),
+                   None)
+    if verdict is None:
+        errors = [line for line in log.splitlines() if "%Error" in line or "Assertion" in line]
+        verdict = f"FAIL {name} " + (errors[0] if errors else "no verdict")
+    return verdict, elapsed
+
+
+# Results
+
+def signed16(words, shift):
+    v = (words >> shift) & 0xFFFF
+    return np.where(v & 0x8000, v - 0x10000, v)
+
+
+def read_dumps(folder):
+    """Windows of the dump as dicts of chain -> (dac valid, dac beats (C, 3, 2), pa (C, 3))."""
+    windows = []
+    with open(os.path.join(folder, "dump.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] == "window":
+                chains = [k for k in range(CHAINS) if (int(fields[3], 16) >> k) & 1]
+                windows.append({"start": int(fields[1]), "length": int(fields[2]),
+                                "chains": chains, "rows": []})
+            else:
+                windows[-1]["rows"].append(fields[1:])
+    result = []
+    for window in windows:
+        rows = window["rows"]
+        chains = {}
+        for index, chain in enumerate(window["chains"]):
+            base = 8 * index
+            valid = np.array([int(r[base]) for r in rows], bool)
+            words = np.array([int(r[base + 1], 16) for r in rows], dtype=object)
+            dac = np.zeros((len(rows), 3, 2), np.int64)
+            for lane in range(3):
+                lane_words = np.array([(w >> (32 * lane)) & 0xFFFFFFFF for w in words], np.int64)
+                dac[:, lane, 0] = signed16(lane_words, 0)
+                dac[:, lane, 1] = signed16(lane_words, 16)
+            hexes = "".join("".join(r[base + 2:base + 8]) for r in rows)
+            pa = np.frombuffer(bytes.fromhex(hexes), ">f8").reshape(-1, 3, 2)
+            chains[chain] = (valid, dac, pa[..., 0] + 1j * pa[..., 1])
+        result.append({"start": window["start"], "length": window["length"], "chains": chains,
+                       "complete": len(rows) == window["length"]})
+    return result
+
+
+def read_log(folder):
+    """Reads as (cycle, addr, data, waited), waited None for a plain read."""
+    entries = []
+    with open(os.path.join(folder, "reads.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            waited = int(fields[6]) if len(fields) > 6 else None
+            entries.append((int(fields[0]), int(fields[2], 16), int(fields[3], 16), waited))
+    return entries
+
+
+def model_drive(beats):
+    """Both CFR stages of the NumPy model on two periods, the second one returned."""
+    iq = np.concatenate([beats, beats]).reshape(-1, 2)
+    blocks = len(iq) // 6
+    for _ in range(2):
+        iq, _, _ = sm.cfr_stage(iq, np.ones(blocks, bool), np.full(blocks, THRESHOLD),
+                                np.full(blocks, sm.GAIN_UNITY), np.full(blocks, CFR_WINDOW),
+                                wf.cfr_pulse())
+    return iq.reshape(-1, 3, 2)[PERIOD:]
+
+
+def pa_record(pa):
+    """PA output samples of the DAC beats of the window but the last."""
+    return pa[1:].reshape(-1)
+
+
+class Checks:
+    def __init__(self):
+        self.failed = []
+
+    def __call__(self, name, ok, detail=""):
+        print(f"  {'ok  ' if ok else 'FAIL'} {name} {detail}")
+        if not ok:
+            self.failed.append(name)
+
+
+def window_aclr(window, chain):
+    return sa.aclr(pa_record(window["chains"][chain][2]))
+
+
+def check_baseline(folder, stims, check):
+    windows = read_dumps(folder)
+    check("dump_window", len(windows) == 1 and windows[0]["complete"])
+    if not windows or not windows[0]["complete"]:
+        return
+    window = windows[0]
+    reference = sp.baseline()
+    print(f"  NumPy baseline of sbd_pa.py: {reference['output_aclr']['lower_dbc']:.2f} / "
+          f"{reference['output_aclr']['upper_dbc']:.2f} dBc")
+    for chain in range(CHAINS):
+        valid, dac, pa = window["chains"][chain]
+        beats, _ = stims[chain]
+        source = sa.aclr(sp.beats_to_complex(beats))
+        drive = model_drive(beats)
+        first = (window["start"] - sm.DP_LAT) % PERIOD
+        drive = np.roll(drive, -first, axis=0)[:len(dac)]
+        check(f"chain{chain}/dac_valid", valid.all())
+        mismatches = int(np.any(dac != drive, axis=(1, 2)).sum())
+        check(f"chain{chain}/dac_equals_cfr_model", mismatches == 0, f"{mismatches} beats differ")
+
+        model_pa = sp.pa(sp.beats_to_complex(dac))
+        got = pa_record(pa)
+        error = np.max(np.abs(got[8:] - model_pa[:len(got)][8:]))
+        check(f"chain{chain}/pa_equals_model", error <= 1e-9 * np.max(np.abs(model_pa)),
+              f"max error {error:.2e}")
+
+        bench = sa.aclr(got)
+        numpy = sa.aclr(sp.pa(sp.beats_to_complex(drive))[:len(got)])
+        drive_aclr = sa.aclr(sp.beats_to_complex(dac))
+        for side in ("lower_dbc", "upper_dbc"):
+            diff = bench[side] - numpy[side]
+            check(f"chain{chain}/{side}", abs(diff) <= BASELINE_TOLERANCE_DB,
+                  f"bench {bench[side]:.2f} NumPy {numpy[side]:.2f} "
+                  f"(source {source[side]:.2f}, PA input {drive_aclr[side]:.2f})")
+        check(f"chain{chain}/source_clean", max(source["lower_dbc"], source["upper_dbc"]) <= -60)
+
+
+def check_adapt(folder, stims, check):
+    log = read_log(folder)
+
+    # Each engine event is a wait on IRQ_STATUS followed by the reads of its results
+    events = []
+    for index, (cycle, addr, data, waited) in enumerate(log):
+        if waited is not None and addr == sm.REG_IRQ_STATUS:
+            reads = {a: d for _, a, d, w in log[index + 1:index + 8] if w is None}
+            events.append((cycle, reads))
+    iterations = []
+    for index, (cycle, reads) in enumerate(events):
+        bits = reads.get(sm.REG_IRQ_STATUS, 0)
+        names = [n for k, n in enumerate(IRQ_NAMES) if (bits >> (16 + k)) & 1]
+        cycles = reads.get(REG_ITER_CYCLES)
+        if bits & (1 << 16):
+            iterations.append(cycles)
+        print(f"  event {index} cycle {cycle}: {' '.join(names)}, ITER_CYCLES {cycles}, "
+              f"SEQ_STATUS {reads.get(REG_SEQ_STATUS, 0):08x}, "
+              f"ALIGN_DELAY {reads.get(REG_ALIGN_DELAY, 0):08x}, "
+              f"UNREFINED_ERR {reads.get(REG_UNREFINED_ERR, 0)}")
+    wanted = ITERATIONS_PER_CHAIN * CHAINS
+    check("iterations_done", len(iterations) == wanted, f"{len(iterations)} of {wanted}")
+    bad = [reads for _, reads in events if reads.get(sm.REG_IRQ_STATUS, 0) & (0x1E << 16)]
+    check("no_failures", not bad, f"{len(bad)} events with rollback, skip or failure")
+    if iterations:
+        check("iter_cycles", max(iterations) <= ITER_BUDGET,
+              f"max {max(iterations)}, mean {np.mean(iterations):.0f}")
+    discards = [data for _, addr, data, _ in log if addr in REG_DISCARD]
+    print(f"  discards TDD/OBS/CLIP/LOWPWR: {discards}")
+
+    windows = read_dumps(folder)
+    check("dump_window", len(windows) == 1 and windows[0]["complete"])
+    if not windows or not windows[0]["complete"]:
+        return
+    for chain in range(CHAINS):
+        result = window_aclr(windows[0], chain)
+        for side in ("lower_dbc", "upper_dbc"):
+            check(f"chain{chain}/{side}", result[side] <= ACLR_TARGET_DBC,
+                  f"{result[side]:.2f} dBc after {ITERATIONS_PER_CHAIN} iterations")
+
+
+CHECKERS = {"baseline": check_baseline, "adapt": check_adapt}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("cases", nargs="*", default=["baseline"], choices=sorted(CASES),
+                        help="cases to run, baseline by default")
+    args = parser.parse_args()
+
+    binary = build()
+    if binary is None:
+        print("0 passed, 1 failed")
+        return 1
+    passed = failed = 0
+    for name in args.cases:
+        folder, stims = write_case(name)
+        verdict, elapsed = simulate(binary, folder, name)
+        print(f"{name}: {verdict} ({elapsed:.0f} s)")
+        check = Checks()
+        check("simulation", verdict.startswith("PASS"), verdict)
+        CHECKERS[name](folder, stims, check)
+        if check.failed:
+            failed += 1
+            print(f"FAIL {name} {', '.join(check.failed[:8])}")
+        else:
+            passed += 1
+            print(f"PASS {name}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
