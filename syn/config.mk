@@ -10,6 +10,7 @@ export SDC_FILE            = $(SBD_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL  = 1
 export ADDER_MAP_FILE      =
 
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
