@@ -5,6 +5,7 @@ import os
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ProcessPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(os.path.dirname(__file__), "mutants.tsv")
@@ -16,6 +17,36 @@ def rows():
         for line in handle:
             if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
                 yield line.rstrip("\n").split("\t")
+
+
+EQY_CONFIG = """[gold]
+read_slang --std 1364-2005 -I {gold}/rtl {gold_files} --top {top}
+prep -top {top}
+
+[gate]
+read_slang --std 1364-2005 -I rtl {gate_files} --top {top}
+prep -top {top}
+
+[strategy sat]
+use sat
+depth 1
+"""
+
+
+def prove_equivalent(copy, top):
+    """Combinational equivalence of the unit holding the fault, by eqy."""
+    with open(os.path.join(ROOT, "rtl", "sbd.f")) as handle:
+        files = [line.strip() for line in handle if line.strip().endswith(".v")]
+    config = EQY_CONFIG.format(gold=ROOT, top=top,
+                               gold_files=" ".join(os.path.join(ROOT, f) for f in files),
+                               gate_files=" ".join(files))
+    with open(os.path.join(copy, "mutant.eqy"), "w") as handle:
+        handle.write(config)
+    result = subprocess.run(["eqy", "-f", "mutant.eqy", "-j", "2"], cwd=copy,
+                            capture_output=True, text=True)
+    with open(os.path.join(copy, "mutant.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    return "equivalent" if result.returncode == 0 else "not proved"
 
 
 def run_one(row):
@@ -41,6 +72,8 @@ def run_one(row):
         handle.writelines(lines)
 
     kind, _, name = test.partition(":")
+    if kind == "eqy":
+        return prove_equivalent(copy, name)
     if kind == "unit":
         command = [sys.executable, f"dv/unit/{name}/run.py"]
     else:
@@ -54,24 +87,42 @@ def run_one(row):
     return "killed" if result.returncode != 0 else "survived"
 
 
+def record(outcomes):
+    with open(TABLE) as handle:
+        lines = handle.read().splitlines()
+    for index, line in enumerate(lines):
+        fields = line.split("\t")
+        if fields[0] in outcomes and not fields[7].startswith("waived"):
+            fields[7] = outcomes[fields[0]]
+            lines[index] = "\t".join(fields)
+    with open(TABLE, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--record", action="store_true", help="write the outcomes into the table")
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
+    outcomes = {}
     os.makedirs(WORK, exist_ok=True)
     tally = {}
-    for row in rows():
-        if args.only and row[0] not in args.only:
-            continue
+    selected = [row for row in rows() if not args.only or row[0] in args.only]
+    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_one, selected))
+    for row, outcome in zip(selected, results):
         waived = len(row) > 7 and row[7].startswith("waived")
-        outcome = run_one(row)
         if outcome == "survived" and waived:
             outcome = "survived (waived)"
+        outcomes[row[0]] = outcome
         tally[outcome] = tally.get(outcome, 0) + 1
         print(f"{row[0]} {row[1]}:{row[2]} {outcome}", flush=True)
     print(", ".join(f"{count} {name}" for name, count in sorted(tally.items())))
+    if args.record:
+        record(outcomes)
     bad = sum(count for name, count in tally.items()
-              if name in ("survived", "no test", "build error"))
+              if name in ("survived", "no test", "build error", "not proved"))
     sys.exit(1 if bad else 0)
 
 
