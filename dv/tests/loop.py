@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Closed-loop cases: sbd_dpd between OFDM sources and the PA and receiver models."""
 import argparse
+import fcntl
 import glob
 import os
 import subprocess
@@ -213,6 +214,14 @@ def write_case(name):
 # Build and run
 
 def build():
+    # Cases may run side by side, so one build at a time
+    os.makedirs(BUILD, exist_ok=True)
+    with open(os.path.join(BUILD, "build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return build_locked()
+
+
+def build_locked():
     binary = os.path.join(BUILD, "obj", "Vtb_loop")
     sources = ["-f", "rtl/sbd.f"] + sorted(glob.glob("dv/checkers/*.sv", root_dir=ROOT))
     sources += ["dv/tb/tb_pa.sv", "dv/tb/tb_orx.sv", "dv/tb/tb_loop.sv"]

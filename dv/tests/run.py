@@ -216,6 +216,8 @@ SUITES = {
     "unit_correlator": [sys.executable, "dv/unit/correlator/run.py"],
     "unit_solver": [sys.executable, "dv/unit/solver/run.py"],
     "cfr_target_figures": [sys.executable, "dv/tests/cases_cfr.py"],
+    "loop_baseline": [sys.executable, "dv/tests/loop.py", "baseline"],
+    "loop_adapt": [sys.executable, "dv/tests/loop.py", "adapt"],
 }
 
 

@@ -1,0 +1,255 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of the RTL over the top-level cases and unit benches."""
+import argparse
+import collections
+import fnmatch
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ProcessPoolExecutor
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run  # noqa: E402
+
+ROOT = run.ROOT
+COV = os.path.join(ROOT, "build", "cov")
+# The runners build below their own root, so they get a root of links here
+# to keep every build, case and log of this run out of the shared folders
+SHADOW = os.path.join(COV, "root")
+DATA = os.path.join(COV, "data")
+BIN = os.path.join(COV, "bin")
+COVER_SV = os.path.join(SHADOW, "dv", "checkers", "sbd_cover.sv")
+EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
+BOUND = {"sbd_actuator.v", "sbd_cfr_search.v", "sbd_capture.v", "sbd_sequencer.v"}
+UNITS = [name for name in run.SUITES if name.startswith("unit_")]
+TARGET = 90.0
+
+
+# Verilator wrapper
+
+def verilator(real, args):
+    """Build with coverage and put a shim in place of the binary that names its own data file."""
+    # Only benches that hold a bound module get the cover points. Verilator looks
+    # up a missing bind target in the include folders, which would pull in RTL
+    # that the bench never uses.
+    sources = {os.path.basename(arg) for arg in args}
+    if "sbd_cover.sv" not in sources and sources & BOUND:
+        args = args + [COVER_SV]
+    code = subprocess.call([real, "--coverage-line", "--coverage-user"] + args)
+    if code or "--binary" not in args:
+        return code
+    mdir = args[args.index("--Mdir") + 1] if "--Mdir" in args else "obj_dir"
+    name = args[args.index("-o") + 1] if "-o" in args else "V" + args[args.index("--top-module") + 1]
+    binary = os.path.join(mdir, name)
+    os.replace(binary, binary + ".bin")
+    with open(binary, "w") as handle:
+        handle.write('#!/bin/sh\nexec "$0.bin" "$@" '
+                     f'+verilator+coverage+file+"$(mktemp -u {DATA}/{name}_XXXXXXXX.dat)"\n')
+    os.chmod(binary, 0o755)
+    return 0
+
+
+def use_shadow():
+    run.ROOT = SHADOW
+    run.CASES = os.path.join(SHADOW, "build", "cases")
+
+
+def prepare():
+    os.makedirs(os.path.join(SHADOW, "build"), exist_ok=True)
+    for name in ("rtl", "dv", "include"):
+        link = os.path.join(SHADOW, name)
+        if not os.path.islink(link):
+            os.symlink(os.path.join("..", "..", "..", name), link)
+    shutil.rmtree(DATA, ignore_errors=True)
+    os.makedirs(DATA)
+    os.makedirs(BIN, exist_ok=True)
+    real = shutil.which("verilator")
+    wrapper = os.path.join(BIN, "verilator")
+    with open(wrapper, "w") as handle:
+        handle.write(f'#!/bin/sh\nexec "{sys.executable}" "{os.path.abspath(__file__)}" '
+                     f'--verilator "{real}" "$@"\n')
+    os.chmod(wrapper, 0o755)
+    os.environ["PATH"] = BIN + os.pathsep + os.environ["PATH"]
+
+
+# Runs
+
+def run_all(jobs, patterns):
+    cases = run.all_cases()
+    units = list(UNITS)
+    if patterns:
+        cases = {name: builder for name, builder in cases.items()
+                 if any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns)}
+        units = [name for name in units
+                 if any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns)]
+    failures = {}
+    with ProcessPoolExecutor(max_workers=jobs, initializer=use_shadow) as pool:
+        for name, error in pool.map(run.generate, cases.items()):
+            if error:
+                failures[name] = error
+        for name, error in pool.map(run.run_suite, [(name, run.SUITES[name]) for name in units]):
+            if error:
+                failures[name] = error
+    if cases:
+        binary = run.build(False)
+        if binary is None:
+            failures.update({name: "testbench build failed" for name in cases})
+        else:
+            runnable = [(name, binary) for name in cases if name not in failures]
+            with ProcessPoolExecutor(max_workers=jobs, initializer=use_shadow) as pool:
+                for name, error in pool.map(run.simulate, runnable):
+                    if error:
+                        failures[name] = error
+    known = run.known_failures()
+    for name in units + list(cases):
+        verdict = "XFAIL" if name in failures and name in known else "FAIL" if name in failures else "PASS"
+        print(f"{verdict} {name} {failures.get(name, '')}".rstrip())
+    return sum(name not in known for name in failures)
+
+
+# Report
+
+def exclusions():
+    rules = []
+    with open(EXCLUSIONS) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3:
+                raise SystemExit(f"exclusion without a reason: {line}")
+            rules.append(fields)
+    return rules
+
+
+def excluded(rules, path, number, text):
+    for file, where, _ in rules:
+        if file != path:
+            continue
+        span = re.fullmatch(r"(\d+)(?:-(\d+))?", where)
+        if span and int(span[1]) <= number <= int(span[2] or span[1]):
+            return True
+        if not span and re.search(where, text):
+            return True
+    return False
+
+
+def rtl_path(name):
+    match = re.search(r"(?:^|/)(rtl/[^/]+)$", name)
+    return match[1] if match else None
+
+
+def report():
+    files = sorted(path for path in glob.glob(os.path.join(DATA, "*.dat")) if os.path.getsize(path))
+    if not files:
+        print("no coverage data")
+        return False
+    merged = os.path.join(COV, "merged.dat")
+    info = os.path.join(COV, "merged.info")
+    subprocess.run(["verilator_coverage", "--write", merged] + files, check=True,
+                   stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--write-info", info, merged], check=True,
+                   stdout=subprocess.DEVNULL)
+
+    # Line and branch points per RTL file, summed over instances and runs
+    lines = collections.defaultdict(lambda: collections.Counter())
+    branches = collections.defaultdict(lambda: collections.Counter())
+    path = None
+    with open(info) as handle:
+        for record in handle:
+            kind, _, value = record.strip().partition(":")
+            if kind == "SF":
+                path = rtl_path(value)
+            elif path and kind == "DA":
+                number, count = value.split(",")[:2]
+                lines[path][int(number)] += int(count)
+            elif path and kind == "BRDA":
+                number, block, branch, count = value.split(",")
+                branches[path][(int(number), block, branch)] += 0 if count == "-" else int(count)
+
+    rules = exclusions()
+    totals = collections.Counter()
+    missed = {}
+    print(f"{'file':32} {'lines':>14} {'branches':>14}")
+    for path in sorted(lines):
+        with open(os.path.join(ROOT, path)) as handle:
+            text = [""] + handle.read().splitlines()
+        kept = {n for n in set(lines[path]) | {key[0] for key in branches[path]}
+                if not excluded(rules, path, n, text[n] if n < len(text) else "")}
+        line_hits = {n: c for n, c in lines[path].items() if n in kept}
+        branch_hits = {key: c for key, c in branches[path].items() if key[0] in kept}
+        counts = (sum(c > 0 for c in line_hits.values()), len(line_hits),
+                  sum(c > 0 for c in branch_hits.values()), len(branch_hits))
+        totals.update(dict(zip(("lh", "lf", "bh", "bf"), counts)))
+        missed[path] = sorted(n for n, c in line_hits.items() if not c)
+        print(f"{path:32} {percent(*counts[:2]):>14} {percent(*counts[2:]):>14}")
+    line_total = 100.0 * totals["lh"] / max(totals["lf"], 1)
+    branch_total = 100.0 * totals["bh"] / max(totals["bf"], 1)
+    print(f"{'total':32} {percent(totals['lh'], totals['lf']):>14} "
+          f"{percent(totals['bh'], totals['bf']):>14}")
+
+    with open(os.path.join(COV, "missed_lines.txt"), "w") as handle:
+        for path, numbers in missed.items():
+            if numbers:
+                handle.write(f"{path} {spans(numbers)}\n")
+
+    # Cover points of sbd_cover.sv, summed over instances. A point that no
+    # build holds counts as missed, because a bind to a renamed module is silent.
+    points = collections.Counter()
+    with open(os.path.join(ROOT, "dv", "checkers", "sbd_cover.sv")) as handle:
+        for module, body in re.findall(r"^module (\w+)(.*?)^endmodule", handle.read(), re.M | re.S):
+            for name in re.findall(r"^\s*(c_\w+)\s*:\s*cover property", body, re.M):
+                points[f"{module}.{name}"] = 0
+    with open(merged) as handle:
+        for record in handle:
+            if "\x01t\x02user" in record:
+                fields = dict(part.split("\x02", 1) for part in record.split("'")[1].split("\x01")[1:])
+                module = fields["page"].split("/", 1)[1]
+                points[f"{module}.{fields['o']}"] += int(record.rsplit(" ", 1)[1])
+    for name in sorted(points):
+        print(f"{'HIT ' if points[name] else 'MISS'} {name} {points[name]}")
+    cover_ok = bool(points) and all(points.values())
+    print(f"line {line_total:.1f} %, branch {branch_total:.1f} %, "
+          f"{sum(map(bool, points.values()))} of {len(points)} cover points hit")
+    return line_total >= TARGET and branch_total >= TARGET and cover_ok
+
+
+def percent(hit, found):
+    return f"{100.0 * hit / found:5.1f} % {hit}/{found}" if found else "-"
+
+
+def spans(numbers):
+    groups = []
+    for number in numbers:
+        if groups and number == groups[-1][1] + 1:
+            groups[-1][1] = number
+        else:
+            groups.append([number, number])
+    return ",".join(f"{a}-{b}" if a != b else f"{a}" for a, b in groups)
+
+
+def main():
+    if len(sys.argv) > 2 and sys.argv[1] == "--verilator":
+        return verilator(sys.argv[2], sys.argv[3:])
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", nargs="+", metavar="NAME", help="cases or unit suites to run")
+    parser.add_argument("--report", action="store_true", help="report the data of the last run")
+    args = parser.parse_args()
+    if args.report:
+        return 0 if report() else 1
+    prepare()
+    use_shadow()
+    failed = run_all(args.jobs, args.only)
+    covered = report()
+    if failed:
+        print(f"{failed} runs failed")
+    return 0 if covered and not failed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
