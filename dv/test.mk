@@ -1,4 +1,4 @@
-JOBS ?= 2
+JOBS ?= $(shell n=$$(nproc); if [ $$n -gt 6 ]; then echo 6; else echo $$n; fi)
 
 .PHONY: test
 test:
