@@ -433,7 +433,13 @@ Q2.14 limit of ``|G|``, at most 32767).
      - 32-bit word at ``MEM_ADDR``, which then increments
 
 ``MEM_DATA`` reaches the memories below a 32-bit word at a time, lowest word
-first, with sign-extended 18-bit coefficient parts.
+first, with sign-extended 18-bit coefficient parts. An accumulator item is the
+96-bit real part in words 0 to 2 and the 96-bit imaginary part in words 3 to
+5, in two's complement. A solution item holds a 28-bit I mantissa in bits
+``[27:0]``, a 28-bit Q mantissa in bits ``[55:28]`` and an unsigned exponent
+``E`` in bits ``[61:56]``, for the value ``mantissa·2^-E``. Items 0 to 23
+are ``dc`` and items 24 to 47 are ``x0``. The pending coefficients stay
+readable after a stop has discarded them, until the next solve.
 
 .. list-table::
    :header-rows: 1

@@ -218,6 +218,7 @@ SUITES = {
     "cfr_target_figures": [sys.executable, "dv/tests/cases_cfr.py"],
     "loop_baseline": [sys.executable, "dv/tests/loop.py", "baseline"],
     "loop_adapt": [sys.executable, "dv/tests/loop.py", "adapt"],
+    "adapt_checks": [sys.executable, "dv/tests/loop_cases.py"],
 }
 
 

@@ -1,0 +1,586 @@
+#!/usr/bin/env python3
+"""Closed-loop adaptation cases: engine results read back and compared with the adaptation model."""
+import argparse
+import math
+import os
+import subprocess
+import sys
+import time
+
+import numpy as np
+import scipy.linalg
+
+import loop
+import sbd_adapt_model as am
+
+sm = loop.sm
+
+BUILD = os.path.join(loop.ROOT, "build", "adapt")
+
+# Registers and memories beyond those of loop.py
+REG_LOADING = 0x060
+REG_MU = 0x064
+REG_REFINE = 0x068
+REG_ALIGN_RATIO = 0x05C
+ALIGN_REGS = {"align_delay": 0x090, "gain_i": 0x094, "gain_q": 0x098, "dc_i": 0x09C,
+              "dc_q": 0x0A0, "recip_i": 0x0A4, "recip_q": 0x0A8, "recip_shift": 0x0AC,
+              "farrow0": 0x0B0, "farrow1": 0x0B4, "farrow2": 0x0B8, "farrow3": 0x0BC}
+MEM_Z, MEM_Y, MEM_ACC, MEM_CURRENT, MEM_PREVIOUS, MEM_PENDING, MEM_SOLUTION = range(7)
+SEQ_SINGLE = 1
+SEQ_STEP_GENERATE = 6
+ITER_DONE = 1 << 16
+ENGINE_FAILS = 0x1C << 16
+
+CAPTURE_BEATS = 2731
+ACC_ITEMS = 326
+ADDR_B, ADDR_EE, ADDR_EZ = 300, 324, 325
+SOLUTION_ITEMS = 2 * am.COLUMNS
+ALIGN_RATIO = 20
+LOADING = 2
+
+# Receiver as set in tb_orx, and the delay of its two registers
+ORX_DELAY = 37
+ORX_FRAC = 0.35
+ORX_REGISTERS = 6
+DELAY_TOLERANCE = 0.1
+# Noise off, so two captures of the repeated stimulus are the same
+QUIET_RECEIVER = ["+orx_noise_dbfs=-300"]
+
+STEP_TIMEOUT = 400_000
+IDLE_TIMEOUT = 50_000
+ITER_TIMEOUT = 800_000
+ITER_BUDGET = 250_000
+ROTATION_SPACING = 5 * loop.PERIOD
+
+RESET_TAPS = 0x76543210
+
+
+def taps_word(pairs):
+    return sum(((l << 2) | m) << (4 * t) for t, (m, l) in enumerate(pairs))
+
+
+# Table 2 shares data tap 0 with tables 0 and 1, table 4 repeats table 1
+TAP_SET = taps_word([(0, 0), (0, 1), (0, 2), (1, 0), (0, 1), (2, 0), (1, 3), (3, 2)])
+
+
+def coefficients(taps, seed):
+    """Near-identity Q4.14 coefficients with small terms on every unmasked column."""
+    rng = np.random.default_rng(seed)
+    coef = am.cplx(rng.integers(-300, 300, am.COLUMNS), rng.integers(-300, 300, am.COLUMNS))
+    coef[0] = 16384 + 150j
+    coef[1] = -1200 + 350j
+    coef[am.masked_columns(taps)] = 0
+    return coef
+
+
+class Script(loop.Script):
+    """Script whose reads and waits carry labels for the analysis."""
+
+    def __init__(self):
+        super().__init__()
+        self.labels = []
+        self.wait_labels = []
+
+    def read(self, addr, mask=loop.ANY, value=0, label=None):
+        super().read(addr, mask, value)
+        self.labels.append(label)
+
+    def wait(self, addr, mask, value, timeout, not_equal=False, label=None):
+        super().wait(addr, mask, value, timeout, not_equal)
+        self.wait_labels.append(label)
+
+
+# Script pieces
+
+def prepare_chain(script, chain, taps, shift, coef):
+    """Current coefficients and their tables in both banks, then bypass off."""
+    if taps != RESET_TAPS:
+        script.write(sm.chain_addr(chain, sm.REG_ACT_TAPS), taps)
+    script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), 1 | (shift << 4))
+
+    script.write(loop.REG_MEM_ADDR, (chain << 20) | (MEM_CURRENT << 16))
+    cI, cQ = am.parts(coef)
+    for column in range(am.COLUMNS):
+        script.write(loop.REG_MEM_DATA, int(cI[column]))
+        script.write(loop.REG_MEM_DATA, int(cQ[column]))
+
+    _, _, gain, slope = am.tablegen(coef, taps, shift, sm.RST_GAIN_LIMIT)
+    gains = np.stack(am.parts(gain), axis=-1)
+    slopes = np.stack(am.parts(slope), axis=-1)
+    loop.load_tables(script, chain, gains, slopes)
+    loop.commit(script, chain, 0)
+    script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 2000)
+    loop.load_tables(script, chain, gains, slopes)
+    script.read(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0xF, 0xD)
+    script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), shift << 4)
+
+
+def read_memory(script, chain, memory, words, tag):
+    script.write(loop.REG_MEM_ADDR, (chain << 20) | (memory << 16))
+    for index in range(words):
+        script.read(loop.REG_MEM_DATA, label=(tag, memory, index))
+
+
+def run_iteration(script, tag, chain, rotation=0, refine=0, stop=True, start_at=None):
+    """One single iteration, stopped at the end of generate so the main capture stays readable."""
+    script.write(REG_REFINE, refine)
+    script.write(loop.REG_SEQ_CTRL, SEQ_SINGLE | (chain << 4) | (rotation << 12))
+    script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
+
+    # Start at a fixed beat count. Polls are 16 cycles apart and every wait
+    # moves the script by a multiple of 16, so the match is exact when the
+    # wait sits on a multiple of 16.
+    if start_at is not None:
+        script.at((script.cycle + 15) & ~15)
+        script.wait(sm.REG_BEAT_COUNT, 0xFFFFFFF0, start_at, 2 * ROTATION_SPACING,
+                    label=(tag, "aligned"))
+    script.read(sm.REG_BEAT_COUNT, label=(tag, "start"))
+    script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
+
+    if stop:
+        script.wait(loop.REG_SEQ_STATUS, 0xF, SEQ_STEP_GENERATE, STEP_TIMEOUT, label=(tag, "generate"))
+        script.write(loop.REG_SEQ_CMD, loop.SEQ_STOP)
+        script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, IDLE_TIMEOUT, label=(tag, "idle"))
+    else:
+        script.wait(sm.REG_IRQ_STATUS, loop.IRQ_ENGINE, 0, ITER_TIMEOUT, not_equal=True,
+                    label=(tag, "event"))
+        script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, IDLE_TIMEOUT, label=(tag, "idle"))
+
+    for name, addr in [("irq", sm.REG_IRQ_STATUS), ("status", loop.REG_SEQ_STATUS),
+                       ("iter_cycles", loop.REG_ITER_CYCLES),
+                       ("unrefined", loop.REG_UNREFINED_ERR)] + list(ALIGN_REGS.items()):
+        script.read(addr, label=(tag, name))
+
+
+def read_results(script, tag, chain, capture=True):
+    if capture:
+        read_memory(script, chain, MEM_Z, 3 * CAPTURE_BEATS, tag)
+        read_memory(script, chain, MEM_Y, 3 * CAPTURE_BEATS, tag)
+    read_memory(script, chain, MEM_ACC, 6 * ACC_ITEMS, tag)
+    for memory in (MEM_CURRENT, MEM_PREVIOUS, MEM_PENDING):
+        read_memory(script, chain, memory, 2 * am.COLUMNS, tag)
+    read_memory(script, chain, MEM_SOLUTION, 2 * SOLUTION_ITEMS, tag)
+
+
+def base_script():
+    script = Script()
+    loop.setup_chains(script)
+    script.write(REG_ALIGN_RATIO, ALIGN_RATIO)
+    script.write(REG_LOADING, LOADING)
+    return script
+
+
+# Read-back decoding
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def join_words(words, per_item):
+    return [sum(int(w) << (32 * k) for k, w in enumerate(words[i:i + per_item]))
+            for i in range(0, len(words), per_item)]
+
+
+def decode_samples(items, width, stride):
+    """Three lanes per word, I below Q, as one complex array in sample order."""
+    out = []
+    for item in items:
+        for lane in range(3):
+            field = item >> (stride * lane)
+            out.append(complex(signed(field, width), signed(field >> (stride // 2), width)))
+    return np.array(out)
+
+
+def decode(words):
+    """Memories of one iteration from their read-back words."""
+    result = {}
+    if MEM_Z in words:
+        result["z"] = decode_samples(join_words(words[MEM_Z], 3), 16, 32)
+        result["y"] = decode_samples(join_words(words[MEM_Y], 3), 14, 28)
+    acc = join_words(words[MEM_ACC], 6)
+    acc = [(signed(v, 96), signed(v >> 96, 96)) for v in acc]
+    A = np.zeros((am.COLUMNS, am.COLUMNS), complex)
+    address = 0
+    for i in range(am.COLUMNS):
+        for j in range(i, am.COLUMNS):
+            A[i, j] = complex(*acc[address])
+            A[j, i] = np.conj(A[i, j])
+            address += 1
+    result["A_upper"] = acc[:ADDR_B]
+    result["A"] = A
+    result["b"] = np.array([complex(*acc[ADDR_B + i]) for i in range(am.COLUMNS)])
+    result["Ee"], result["Ez"] = acc[ADDR_EE], acc[ADDR_EZ]
+    for name, memory in (("current", MEM_CURRENT), ("previous", MEM_PREVIOUS),
+                         ("pending", MEM_PENDING)):
+        w = words[memory]
+        result[name] = np.array([complex(signed(w[2 * k], 32), signed(w[2 * k + 1], 32))
+                                 for k in range(am.COLUMNS)])
+
+    # Solution entries: 28-bit I and Q mantissas and a 6-bit exponent
+    solution = []
+    for item in join_words(words[MEM_SOLUTION], 2):
+        solution.append((signed(item, 28), signed(item >> 28, 28), (item >> 56) & 63))
+    result["solution"] = solution
+    return result
+
+
+def solution_value(entry):
+    return complex(entry[0] * 2.0 ** -entry[2], entry[1] * 2.0 ** -entry[2])
+
+
+def pending_exact(c, mant, exponent, mu):
+    """floor(c - mu mant 2^-(E+1) + 1/2) in integers, saturated to 18 bits."""
+    num = c * (1 << (exponent + 1)) - mu * mant + (1 << exponent)
+    return int(np.clip(num >> (exponent + 1), -(1 << 17), (1 << 17) - 1))
+
+
+def collect(script, folder):
+    """Labelled reads and waits of the log, grouped by tag."""
+    log = loop.read_log(folder)
+    reads = [entry for entry in log if entry[3] is None]
+    waits = [entry for entry in log if entry[3] is not None]
+    groups = {}
+    for label, (cycle, _, data, _) in zip(script.labels, reads):
+        if label is None:
+            continue
+        group = groups.setdefault(label[0], {"words": {}, "regs": {}, "cycles": {}})
+        if len(label) == 3:
+            group["words"].setdefault(label[1], []).append(data)
+        else:
+            group["regs"][label[1]] = data
+            group["cycles"][label[1]] = cycle
+    for label, (cycle, _, data, _) in zip(script.wait_labels, waits):
+        if label is not None:
+            groups.setdefault(label[0], {"words": {}, "regs": {}, "cycles": {}})
+            groups[label[0]]["cycles"][label[1]] = cycle
+            groups[label[0]]["regs"].setdefault(label[1], data)
+    complete = len(reads) == len(script.labels) and len(waits) == len(script.wait_labels)
+    return groups, complete
+
+
+# Model of one capture
+
+def model_capture(group, taps):
+    """Model values from the read-back buffers, alignment values and coefficients."""
+    data = decode(group["words"])
+    regs = {name: signed(group["regs"][name], 32) for name in ALIGN_REGS}
+    z, y = data["z"], data["y"]
+
+    R = am.xcorr(*am.envelopes(z, y))
+    _, _, d_int, mu, fail = am.peak_and_fraction(R, ALIGN_RATIO)
+    h_float, h_round = am.farrow_coefs(mu)
+    h_read = np.array([regs[f"farrow{k}"] for k in range(4)], np.int64)
+    dut_int = regs["align_delay"] & 0xFF
+    dut_mu = (regs["align_delay"] >> 16) & 0xFFFF
+
+    y1 = am.farrow(y, dut_int, h_read)
+    G, d = am.gain_dc(z, y1)
+    G_read = complex(regs["gain_i"], regs["gain_q"]) / 2 ** 16
+    d_read = complex(regs["dc_i"], regs["dc_q"])
+    W_read = complex(regs["recip_i"], regs["recip_q"])
+    S_read = regs["recip_shift"]
+
+    ytilde = am.reader(y1, d_read, W_read, S_read)
+    u = am.basis(ytilde, taps)
+    A, b, Ee, Ez = am.accumulate(u, z, data["current"], taps=taps)
+    return dict(data=data, regs=regs, fail=fail, d_int=d_int, mu=mu, h_round=h_round,
+                h_read=h_read, dut_int=dut_int, dut_mu=dut_mu, G=G, d=d, G_read=G_read,
+                d_read=d_read, W_read=W_read, S_read=S_read, A=A, b=b, Ee=Ee, Ez=Ez)
+
+
+def first_difference(got, want):
+    got, want = np.asarray(got), np.asarray(want)
+    wrong = np.argwhere(got != want)
+    if len(wrong) == 0:
+        return ""
+    index = tuple(wrong[0])
+    return f"{len(wrong)} differ, first {index}: got {got[index]}, want {want[index]}"
+
+
+def check_alignment(check, name, m):
+    check(f"{name}/align_pass", not m["fail"], "model alignment fails" if m["fail"] else "")
+    check(f"{name}/align_delay", (m["dut_int"], m["dut_mu"]) == (m["d_int"], m["mu"]),
+          f"got D_int {m['dut_int']} mu {m['dut_mu']}, want {m['d_int']} {m['mu']}")
+    check(f"{name}/farrow", np.array_equal(m["h_read"], m["h_round"]),
+          f"got {m['h_read'].tolist()}, want {m['h_round'].tolist()}")
+
+    delay = m["dut_int"] + m["dut_mu"] / 2 ** 16
+    expect = ORX_REGISTERS + ORX_DELAY + ORX_FRAC
+    check(f"{name}/receiver_delay", m["dut_int"] == int(expect)
+          and abs(delay - expect) <= DELAY_TOLERANCE, f"{delay:.4f} samples, set {expect:.2f}")
+
+    error = abs(m["G_read"] - m["G"]) / abs(m["G"])
+    check(f"{name}/gain", error < 2 ** -12, f"relative error 2^{math.log2(max(error, 1e-30)):.1f}")
+    d_error = max(abs(m["d_read"].real - m["d"].real), abs(m["d_read"].imag - m["d"].imag))
+    check(f"{name}/dc", d_error <= max(2 ** -12 * abs(m["d"]), 1.0),
+          f"got {m['d_read']}, fit {m['d']:.3f}")
+    recip = m["W_read"] * 2.0 ** -m["S_read"]
+    error = abs(recip * m["G"] - 1)
+    larger = max(abs(m["W_read"].real), abs(m["W_read"].imag))
+    check(f"{name}/recip", error < 2 ** -12 and 2 ** 15 <= larger < 2 ** 16,
+          f"W {m['W_read']} S {m['S_read']}, relative error 2^{math.log2(max(error, 1e-30)):.1f}")
+
+
+def check_accumulators(check, name, m):
+    data = m["data"]
+    check(f"{name}/A", np.array_equal(data["A"], m["A"]), first_difference(data["A"], m["A"]))
+    check(f"{name}/b", np.array_equal(data["b"], m["b"]), first_difference(data["b"], m["b"]))
+    check(f"{name}/Ee_Ez", (data["Ee"], data["Ez"]) == ((m["Ee"], 0), (m["Ez"], 0)),
+          f"got {data['Ee']} {data['Ez']}, want {m['Ee']} {m['Ez']}")
+
+
+# Cases
+
+ROTATIONS = (0, 5)
+
+
+def accumulators_script():
+    script = base_script()
+    prepare_chain(script, 0, RESET_TAPS, 0, coefficients(RESET_TAPS, 1))
+    first = (script.cycle + 4096) & ~15
+    for index, rotation in enumerate(ROTATIONS):
+        run_iteration(script, f"rot{rotation}", 0, rotation, refine=0,
+                      start_at=first + index * ROTATION_SPACING)
+        read_results(script, f"rot{rotation}", 0)
+    return script
+
+
+
+def check_accumulators_case(groups, check):
+    results = {}
+    for rotation in ROTATIONS:
+        name = f"rot{rotation}"
+        m = model_capture(groups[name], RESET_TAPS)
+        results[rotation] = m
+        check_alignment(check, name, m)
+        check_accumulators(check, name, m)
+
+    # The bench repeats the stimulus and the receiver is quiet, so the captures should match
+    first = results[ROTATIONS[0]]["data"]
+    for rotation in ROTATIONS[1:]:
+        other = results[rotation]["data"]
+        same = np.array_equal(first["z"], other["z"]) and np.array_equal(first["y"], other["y"])
+        check(f"rot{rotation}/same_capture", same,
+              "captures differ, rotation not compared" if not same else "")
+        if same:
+            check(f"rot{rotation}/same_A_b", np.array_equal(first["A"], other["A"])
+                  and np.array_equal(first["b"], other["b"])
+                  and (first["Ee"], first["Ez"]) == (other["Ee"], other["Ez"]),
+                  first_difference(other["A"], first["A"]) or first_difference(other["b"], first["b"]))
+
+
+MU = 20000
+REFINE_STEPS = 12
+
+
+# Two data taps, orders 0 to 2, the other tables masked: conditioned well enough
+# for the refinement target, which the reset tap set is not
+SOLVE_TAPS = taps_word([(0, 0), (1, 0)] + [(0, 0)] * 6)
+SOLVE_RUNS = (("reset_taps", 0, RESET_TAPS), ("two_taps", 2, SOLVE_TAPS))
+KAPPA_REFINED = 1e6
+
+
+def solution_script():
+    script = base_script()
+    script.write(REG_MU, MU)
+    for tag, chain, taps in SOLVE_RUNS:
+        prepare_chain(script, chain, taps, 0, coefficients(taps, 2))
+    for tag, chain, taps in SOLVE_RUNS:
+        run_iteration(script, tag, chain, refine=REFINE_STEPS)
+        read_results(script, tag, chain)
+    return script
+
+
+def rel_err(got, want):
+    return np.linalg.norm(got - want) / np.linalg.norm(want)
+
+
+def check_solution(check, name, group, taps):
+    m = model_capture(group, taps)
+    check_accumulators(check, name, m)
+    data = m["data"]
+    A, b = data["A"], data["b"]
+    solution = data["solution"]
+    dc = np.array([solution_value(entry) for entry in solution[:am.COLUMNS]])
+    x0 = np.array([solution_value(entry) for entry in solution[am.COLUMNS:2 * am.COLUMNS]])
+
+    scale = am.diagonal_scale(A)
+    scaled = scale[:, None] * A * scale[None, :]
+    kappa = np.linalg.cond(scaled + LOADING * 2.0 ** -15 * np.eye(am.COLUMNS))
+    error = rel_err(x0, am.solve_reference(A, b, LOADING))
+    check(f"{name}/first_solve", error <= kappa * 2 ** -15,
+          f"error 2^{math.log2(error):.1f}, kappa {kappa:.3g}, limit 2^{math.log2(kappa * 2 ** -15):.1f}")
+
+    # The refinement target holds up to kappa 1e6 only, beyond it the figure is reported
+    unloaded = scipy.linalg.solve(A, b, assume_a="her")
+    kappa_unloaded = np.linalg.cond(scaled)
+    refined_db = 20 * math.log10(rel_err(dc, unloaded))
+    detail = f"{refined_db:.1f} dB against unloaded float64, kappa {kappa_unloaded:.3g}"
+    applies = kappa_unloaded <= KAPPA_REFINED
+    if applies:
+        check(f"{name}/refined", refined_db <= -60.0, detail)
+    else:
+        print(f"  info {name}/refined {detail}, above the kappa of the target")
+
+    want = min(rel_err(x0, dc), (2 ** 16 - 1) / 2 ** 16) * 2 ** 16
+    got = group["regs"]["unrefined"] & 0xFFFF
+    check(f"{name}/unrefined_err", abs(got - want) <= max(2.0, 0.002 * want),
+          f"got {got}, want {want:.1f}")
+
+    c = data["current"]
+    pending = np.array([complex(pending_exact(int(c[j].real), entry[0], entry[2], MU),
+                                pending_exact(int(c[j].imag), entry[1], entry[2], MU))
+                        for j, entry in enumerate(solution[:am.COLUMNS])])
+    check(f"{name}/pending", np.array_equal(data["pending"], pending),
+          first_difference(data["pending"], pending))
+    model_pending = am.pending_coefs(c, dc, MU)
+    check(f"{name}/pending_model", np.array_equal(pending, model_pending),
+          first_difference(pending, model_pending))
+    return applies
+
+
+def check_solution_case(groups, check):
+    for tag, _, taps in SOLVE_RUNS:
+        refined = check_solution(check, tag, groups[tag], taps)
+    check(f"{tag}/refined_applies", refined, "" if refined else "capture too ill-conditioned for the target")
+
+
+def time_script():
+    script = base_script()
+    prepare_chain(script, 0, RESET_TAPS, 0, coefficients(RESET_TAPS, 3))
+    run_iteration(script, "time", 0, refine=REFINE_STEPS, stop=False)
+    read_results(script, "time", 0, capture=False)
+    return script
+
+
+def check_time_case(groups, check):
+    group = groups["time"]
+    regs = group["regs"]
+    irq = regs["irq"]
+    names = [n for k, n in enumerate(loop.IRQ_NAMES) if (irq >> (16 + k)) & 1]
+    check("time/iter_done", irq & ITER_DONE and not irq & ENGINE_FAILS, " ".join(names))
+    cycles = regs["iter_cycles"]
+    check("time/budget", 0 < cycles <= ITER_BUDGET, f"ITER_CYCLES {cycles}")
+
+    # The event is seen within one poll interval, and start and select are a few cycles apart
+    seen = group["cycles"]["event"] - (group["cycles"]["start"] + 2)
+    check("time/elapsed", seen - 16 - 256 <= cycles <= seen, f"ITER_CYCLES {cycles}, seen {seen}")
+
+    data = decode(group["words"])
+    if irq & (1 << 17):
+        check("time/restored", np.array_equal(data["current"], data["previous"]), "rollback")
+    else:
+        check("time/kept", np.array_equal(data["current"], data["pending"]), "kept")
+
+
+TAP_CHAIN = 1
+TAP_SHIFT = 1
+
+
+def tap_sets_script():
+    script = base_script()
+    prepare_chain(script, TAP_CHAIN, TAP_SET, TAP_SHIFT, coefficients(TAP_SET, 4))
+    run_iteration(script, "taps", TAP_CHAIN, refine=0)
+    read_results(script, "taps", TAP_CHAIN)
+    return script
+
+
+def check_tap_sets_case(groups, check):
+    m = model_capture(groups["taps"], TAP_SET)
+    check_alignment(check, "taps", m)
+    check_accumulators(check, "taps", m)
+
+    # Masked table straight from the read-back values
+    data = m["data"]
+    masked = am.masked_columns(TAP_SET)
+    A, b = data["A"], data["b"]
+    off = A[masked][:, ~masked]
+    diag = np.diag(A)[masked]
+    inner = A[np.ix_(masked, masked)] - np.diag(diag)
+    ok = (not off.any() and not inner.any() and np.all(diag == 7680 * 2 ** 30)
+          and not b[masked].any() and masked.sum() == 3)
+    check("taps/masked_table", ok, f"diagonal {diag.real.tolist()}")
+
+
+CASES = {
+    "adapt_accumulators": (accumulators_script, check_accumulators_case),
+    "adapt_solution": (solution_script, check_solution_case),
+    "adapt_time": (time_script, check_time_case),
+    "adapt_tap_sets": (tap_sets_script, check_tap_sets_case),
+}
+
+
+# Build and run
+
+def write_case(name, script):
+    folder = os.path.join(BUILD, "cases", name)
+    os.makedirs(folder, exist_ok=True)
+    for chain in range(loop.CHAINS):
+        loop.write_stimulus(folder, chain, *loop.stimulus(chain))
+    with open(os.path.join(folder, "cmds.txt"), "w") as handle:
+        handle.write(script.text())
+    cycles = script.cycle + 2
+    with open(os.path.join(folder, "meta.txt"), "w") as handle:
+        handle.write(f"cycles {cycles}\nwatchdog {cycles + script.waits}\n")
+    return folder
+
+
+def simulate(binary, folder, name):
+    command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
+               "+verilator+quiet"] + QUIET_RECEIVER
+    start = time.time()
+    result = subprocess.run(command, cwd=loop.ROOT, capture_output=True, text=True,
+                            timeout=loop.SIM_TIMEOUT)
+    log = result.stdout + result.stderr
+    with open(os.path.join(folder, "sim.log"), "w") as handle:
+        handle.write(log)
+    verdict = next((line for line in log.splitlines() if line.startswith(("PASS", "FAIL"))),
+                   f"FAIL {name} no verdict")
+    return verdict, time.time() - start
+
+
+def run_case(binary, name):
+    make_script, checker = CASES[name]
+    script = make_script()
+    folder = write_case(name, script)
+    verdict, elapsed = simulate(binary, folder, name)
+    print(f"{name}: {verdict} ({elapsed:.0f} s)")
+    check = loop.Checks()
+    check("simulation", verdict.startswith("PASS"), verdict)
+    groups, complete = collect(script, folder)
+    check("read_log", complete, "" if complete else "reads missing from the log")
+    if verdict.startswith("PASS") and complete:
+        try:
+            checker(groups, check)
+        except (KeyError, ValueError, OverflowError, np.linalg.LinAlgError) as error:
+            check("analysis", False, f"{type(error).__name__}: {error}")
+    return not check.failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", choices=sorted(CASES), action="append",
+                        help="run this case only, can be repeated")
+    args = parser.parse_args()
+
+    loop.BUILD = BUILD
+    binary = loop.build()
+    names = args.only or list(CASES)
+    if binary is None:
+        print(f"0 passed, {len(names)} failed")
+        return 1
+    passed = failed = 0
+    for name in names:
+        if run_case(binary, name):
+            passed += 1
+            print(f"PASS {name}")
+        else:
+            failed += 1
+            print(f"FAIL {name}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
