@@ -1,0 +1,91 @@
+# Seablite-DPD
+
+Seablite-DPD is crest-factor reduction and digital predistortion for the four
+transmit chains of a 200 MHz 5G NR radio unit. Each chain carries 983.04 Msps
+as three samples a clock at 327.68 MHz through two stages of peak-cancellation
+CFR and an eight-table memory-LUT actuator. One adaptation engine, shared by
+the chains, is designed to capture the actuator output with the observation
+receiver, solve for new coefficients and commit new tables.
+
+```
+                  +----------------- one per chain (x4) -------------------+
+ s_axis_tx ------>| input | CFR stage 1 | CFR stage 2 | actuator (8 LUTs) |----> m_dac
+ (3 samples/clk)  |       | search+cancel search+cancel  bank A / bank B   |
+                  +-------------------------------------------|------------+
+                                                              | z, x
+ s_axis_obs ----> capture + align -> correlator -> solver -> table generator
+ m_obs_sel <----- sequencer                                   (shadow bank, commit)
+ APB4, irq <----> registers
+```
+
+## Status
+
+The transmit datapath of all four chains is complete and matches the NumPy
+reference model bit for bit on OFDM, random and directed stimulus. The
+adaptation engine (capture and alignment, correlation engine, solver with
+conjugate-gradient refinement, table generator, sequencer) is wired into the
+top level. Its accumulators match the model bit for bit at the top level,
+and one iteration takes 238,356 cycles, but the closed loop does not yet
+improve the PA output: see the known issues.
+
+## Features
+
+- Four chains, three samples a clock each, fixed latency of 148 cycles, no stall.
+- Two-stage CFR: threshold and local-maximum search over a window of 1 to 4
+  samples, one peak per two-beat block and stage, six generators per stage,
+  a 128-tap pulse shared by both stages, drop and residual counters.
+- Actuator: eight tables of 64 gain and slope entries per lane, any data and
+  index taps from 0 to 3, index shift 0 to 7, linear interpolation, two banks
+  with an atomic swap at a named (beat, lane) point, bypass of equal latency.
+- Adaptation: capture of 8,193 samples with discard rules, delay search up to
+  255 samples with a fractional part, gain and DC fit, exact 50-bit
+  accumulators in 16 MAC lanes, 18-bit block-floating-point Cholesky with
+  exact-residual conjugate-gradient refinement, table generation with a gain
+  clamp, commit at a named point, verify and rollback, round-robin sequencing.
+- APB4 register block with zero wait states, one interrupt, and a C header
+  (`include/sbd_regs.h`).
+
+## Layout
+
+| Path | Contents |
+|---|---|
+| `rtl/` | Verilog-2005 RTL, `sbd.f` (simulation build) and `sbd_asap7.f` (ASAP7 macro build) |
+| `include/` | C register header |
+| `doc/` | interface specification, design description, adaptation engine, testbench models, verification plan, design review |
+| `dv/` | testbenches, checkers, reference models, test cases, unit testbenches, mutant table |
+| `syn/` | OpenROAD flow configuration, SDC and timing script |
+
+## Use
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both shipped builds |
+| `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
+| `make test` | Model checks, unit testbenches, top-level cases, closed-loop cases and the target measurements |
+| `make mutants` | Runs every row of the mutant table on a copy of the RTL |
+| `make synth SYN_TOP=sbd_chain` | ASAP7 synthesis of one chain and timing at both corners |
+
+CI runs `.ci/run`, which installs the Python packages it needs and calls
+`make lint elab test mutants`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Transmit datapath against the model | bit-exact | bit-exact, 21 top-level cases and 5 CFR cases | `make test` |
+| PAPR at 0.01 % CCDF after CFR, worst chain | 7.5 dB or less | 7.49 dB | `make test` (`cfr_target_figures`) |
+| CFR-added EVM, worst chain | 2.5 % rms or less | 2.52 % (chains 1.96 to 2.52 %) | `make test` (`cfr_target_figures`) |
+| Accumulators at the top level against the model | bit-exact | bit-exact, two lane rotations identical | `make test` (`adapt_checks`) |
+| One iteration for one chain | 250,000 cycles or less | 238,356 cycles | `make test` (`adapt_checks`) |
+| Refined solver error, condition number up to 1e6 | -60 dB or better | -93.1 dB at 1e6, -140 dB at 1e4 | `make test` (`unit_solver`) |
+| ACLR at the PA output without DPD | none | -30.4 to -30.8 dBc | `make test` (`loop_baseline`) |
+| ACLR after four iterations | -45 dBc or better | not reached, see known issues | `make test` (`loop_adapt`) |
+
+## Known issues
+
+| Issue | Reason |
+|---|---|
+| Closed loop does not converge | Every iteration is rolled back and the ACLR stays at the baseline. With the reset tap set the loaded Gram matrix of an OFDM capture has a condition number near 6e5, so the first solve is far from the float64 solution. |
+| CFR-added EVM 2.52 % on the worst chain | Target 2.5 %. A sweep of thresholds, stage gains, windows and pulse widths found no setting with PAPR at or below 7.5 dB and a worst-chain EVM below 2.5 %. |
+| Refinement step of 1,824 cycles | The plan allows about 1,400. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
+| Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
