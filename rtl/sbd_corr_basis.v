@@ -113,7 +113,8 @@ module sbd_corr_basis #(
     end
   end
 
-  // Magnitude and powers
+  // Magnitude and powers. The pipeline runs freely on in_y, so a, a2 and a3
+  // must leave it in the same cycle, or the next pair on the bus leaks in.
   reg signed [PART_W-1:0] y_re_reg;
   reg signed [PART_W-1:0] y_im_reg;
   reg [POWER_W-1:0] re_sq_reg;
@@ -125,6 +126,7 @@ module sbd_corr_basis #(
   reg [MAG_W-1:0] a1_hold_reg;
   reg [MAG_W-1:0] a2_reg;
   reg [MAG_W-1:0] a1_late_reg;
+  reg [MAG_W-1:0] a1_wait_reg;
   reg [2*MAG_W-1:0] a2_a1_reg;
   reg [MAG_W-1:0] a2_hold_reg;
   reg [MAG_W-1:0] a3_reg;
@@ -156,7 +158,8 @@ module sbd_corr_basis #(
     a2_a1_reg   <= a2_reg * a1_late_reg;
     a2_hold_reg <= a2_reg;
     a3_reg      <= round_power(a2_a1_reg);
-    a1_out_reg  <= a1_late_reg;
+    a1_wait_reg <= a1_late_reg;
+    a1_out_reg  <= a1_wait_reg;
     a2_out_reg  <= a2_hold_reg;
   end
 

@@ -70,6 +70,7 @@ module tb_sbd_correlator;
   int stall_pct;
 
   // Stream with random valid gaps; the data of a pair is held until it is taken
+  // and changes to the next pair right after
   task automatic stream(input int count);
     int sent = 0;
     while (sent < count) begin
@@ -84,6 +85,11 @@ module tb_sbd_correlator;
         sent++;
         s_pair_valid <= 1'b0;
         s_pair_last  <= 1'b0;
+        // Put the next pair on the bus at once, as the capture reader does
+        if (sent < count) begin
+          s_pair_z <= pair_z[sent];
+          s_pair_y <= pair_y[sent];
+        end
       end
     end
   endtask
