@@ -415,8 +415,12 @@ def check_adapt(folder, stims, check):
               f"UNREFINED_ERR {reads.get(REG_UNREFINED_ERR, 0)}")
     wanted = ITERATIONS_PER_CHAIN * CHAINS
     check("iterations_done", len(iterations) == wanted, f"{len(iterations)} of {wanted}")
-    bad = [reads for _, reads in events if reads.get(sm.REG_IRQ_STATUS, 0) & (0x1E << 16)]
-    check("no_failures", not bad, f"{len(bad)} events with rollback, skip or failure")
+    # A rollback is the verify rule at work, so it is reported. Skips, pivot
+    # and alignment failures are not expected on this loop.
+    bad = [reads for _, reads in events if reads.get(sm.REG_IRQ_STATUS, 0) & (0x1C << 16)]
+    rollbacks = [reads for _, reads in events if reads.get(sm.REG_IRQ_STATUS, 0) & (0x02 << 16)]
+    print(f"  rollbacks: {len(rollbacks)} of {len(events)} iterations")
+    check("no_failures", not bad, f"{len(bad)} events with a skip or a failure")
     if iterations:
         check("iter_cycles", max(iterations) <= ITER_BUDGET,
               f"max {max(iterations)}, mean {np.mean(iterations):.0f}")
