@@ -41,6 +41,7 @@ synth:
 	  sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/sta.txt
 
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -87,6 +87,28 @@ module sbd_cfr_search_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
         alloc_valid[s] |-> !gen_busy[s*GENS+int'(alloc_gen[s])]);
 
+    // The lowest free generator is taken, and a drop with one free means the block also allocated
+    logic [2:0] lowest_free;
+    logic any_free;
+
+    always_comb begin
+      lowest_free = '0;
+      any_free = 1'b0;
+      for (int g = GENS - 1; g >= 0; g--) begin
+        if (gen_age[g] > BUSY_CYCLES) begin
+          lowest_free = 3'(g);
+          any_free = 1'b1;
+        end
+      end
+    end
+
+    a_lowest_free :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[s] |-> alloc_gen[s] == lowest_free);
+
+    a_drop_with_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drop_inc[s] != 0 && any_free |-> alloc_valid[s]);
+
     // Allocations and drops only for blocks that were enabled at their first beat
     a_enabled :
     assert property (@(posedge clk) disable iff (!rst_n)

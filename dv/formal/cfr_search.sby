@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 48
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . --top fv_cfr_search sbd_cordic.v sbd_cfr_search.v fv_cfr_search.sv
+prep -top fv_cfr_search
+
+[files]
+../../rtl/sbd_defs.vh
+../../rtl/sbd_cordic.v
+../../rtl/sbd_cfr_search.v
+fv_cfr_search.sv
