@@ -7,10 +7,13 @@ rtl/sbd_cfr_gen.v
 rtl/sbd_cfr_cancel.v
 rtl/sbd_act_lane.v
 rtl/sbd_actuator.v
+rtl/sbd_regs_chain.v
 rtl/sbd_regs.v
 rtl/sbd_chain.v
 rtl/sbd_divider.v
 rtl/sbd_xcorr.v
+rtl/sbd_align_taps.v
+rtl/sbd_align_fit.v
 rtl/sbd_align.v
 rtl/sbd_farrow.v
 rtl/sbd_reader.v
@@ -22,6 +25,9 @@ rtl/sbd_corr_lane.v
 rtl/sbd_corr_schedule.v
 rtl/sbd_corr_sums.v
 rtl/sbd_corr_tree.v
+rtl/sbd_corr_operands.v
+rtl/sbd_corr_lanes.v
+rtl/sbd_corr_readback.v
 rtl/sbd_correlator.v
 rtl/sbd_rsqrt_seed.v
 rtl/sbd_rsqrt.v
@@ -37,6 +43,7 @@ rtl/sbd_sqrt_rom.v
 rtl/sbd_tablegen.v
 rtl/sbd_coef_store.v
 rtl/sbd_verify_compare.v
+rtl/sbd_sequencer_record.v
 rtl/sbd_sequencer.v
 rtl/sbd_engine_regs.v
 rtl/sbd_engine.v

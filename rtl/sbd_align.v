@@ -41,7 +41,6 @@ module sbd_align #(
     output wire        [       SHIFT_W-1:0] recip_shift
 );
 
-  localparam integer SAMPLE_W = `SBD_SAMPLE_W;
   localparam integer INDEX_W = 15;
   localparam integer COUNT_W = 14;
 
@@ -88,40 +87,6 @@ module sbd_align #(
   localparam [COUNT_W-1:0] FIT_SAMPLES = 4096;
   localparam [COUNT_W-1:0] VERIFY_SAMPLES = 2048;
   localparam [COUNT_W-1:0] FARROW_EXTRA = 3;
-  localparam integer FIT_LOG2 = 12;
-  localparam integer VERIFY_LOG2 = 11;
-
-  // Fit sums and their scaled forms
-  localparam integer SZ_W = 29;
-  localparam integer SY_W = 31;
-  localparam integer PZZ_W = 45;
-  localparam integer CZY_W = 47;
-  localparam integer CP_W = SAMPLE_W + VALUE_W;
-  localparam integer A_W = 21;
-  localparam integer B_W = 23;
-  localparam integer P8_W = 41;
-  localparam integer C8_W = 43;
-  localparam integer AA_W = 2 * A_W;
-  localparam integer AB_W = A_W + B_W;
-  localparam integer DEN_W = 45;
-  localparam integer NUM_W = 46;
-  localparam integer GA_W = VALUE_W + A_W;
-  localparam integer D20_W = 42;
-  localparam integer DC_SHIFT = 20;
-  localparam integer V_W = 2 * VALUE_W;
-  localparam signed [VALUE_W-1:0] VALUE_MAX = (1 << (VALUE_W - 1)) - 1;
-  localparam signed [VALUE_W-1:0] VALUE_MIN = -(1 << (VALUE_W - 1));
-
-  // Farrow tap generation
-  localparam integer T_W = 19;
-  localparam integer TP_W = 35;
-  localparam integer TQ_W = TP_W - 8;
-  localparam integer TX_W = TQ_W + T_W;
-  localparam integer TY_W = 28;
-  localparam integer TZ_W = TY_W + 24;
-  localparam signed [T_W-1:0] T_ONE = 1 << 16;
-  localparam signed [T_W-1:0] T_TWO = 1 << 17;
-  localparam signed [23:0] SIXTH = 24'sd2796203;
   localparam [2:0] TAP_LAST = 3'd6;
 
   // States
@@ -252,204 +217,78 @@ module sbd_align #(
   // Farrow taps
   reg [7:0] delay_int_reg;
   reg [15:0] delay_frac_reg;
-  reg [4*COEF_W-1:0] coef_reg;
-  reg signed [T_W-1:0] t_reg;
-  reg signed [T_W-1:0] t_minus1_reg;
-  reg signed [T_W-1:0] t_plus1_reg;
-  reg signed [T_W-1:0] t_minus2_reg;
-  reg signed [T_W-1:0] two_minus_t_reg;
-  reg signed [TP_W-1:0] tp_a_reg;
-  reg signed [TP_W-1:0] tp_b_reg;
-  reg signed [TP_W-1:0] tp_c_reg;
-  reg signed [TQ_W-1:0] tq_a_reg;
-  reg signed [TQ_W-1:0] tq_b_reg;
-  reg signed [TQ_W-1:0] tq_c_reg;
-  reg signed [TX_W-1:0] tx_reg[0:3];
-  reg signed [TY_W-1:0] ty_m1_reg;
-  reg signed [TY_W-1:0] ty_2_reg;
-  reg signed [TZ_W-1:0] tz_m1_reg;
-  reg signed [TZ_W-1:0] tz_2_reg;
-  reg signed [COEF_W-1:0] tap0_reg;
-  reg signed [COEF_W-1:0] tap1_reg;
 
-  localparam signed [TP_W-1:0] TP_HALF = 1 << 7;
-  localparam signed [TX_W-1:0] TX_HALF16 = 1 << 15;
-  localparam signed [TX_W-1:0] TX_HALF25 = 1 << 24;
-  localparam signed [TZ_W-1:0] TZ_HALF = {{(TZ_W - 32) {1'b0}}, 1'b1, 31'd0};
+  sbd_align_taps #(
+      .COEF_W(COEF_W)
+  ) u_taps (
+      .clk (clk),
+      .run (state_reg == S_TAPS),
+      .step(step_reg),
+      .mu  (delay_frac_reg),
+      .coef(farrow_coef)
+  );
 
-  // Fit sums
-  reg fit_valid1_reg;
-  reg fit_valid2_reg;
-  reg [COUNT_W-1:0] fit_count_reg;
-  reg [COUNT_W-1:0] fit_samples_reg;
-  reg signed [CP_W-1:0] fit_prod_reg[0:3];
-  reg [2*SAMPLE_W-1:0] fit_sq_reg[0:1];
-  reg signed [SAMPLE_W-1:0] fit_z1_reg[0:1];
-  reg signed [VALUE_W-1:0] fit_y1_reg[0:1];
-  reg signed [SAMPLE_W-1:0] fit_z2_reg[0:1];
-  reg signed [VALUE_W-1:0] fit_y2_reg[0:1];
-  reg signed [CP_W:0] fit_cross_reg[0:1];
-  reg [2*SAMPLE_W:0] fit_pow_reg;
-  reg signed [SZ_W-1:0] sum_z_reg[0:1];
-  reg signed [SY_W-1:0] sum_y_reg[0:1];
-  reg [PZZ_W-1:0] sum_pow_reg;
-  reg signed [CZY_W-1:0] sum_cross_reg[0:1];
-
-  wire signed [SAMPLE_W-1:0] al_z_i = aligned_z[SAMPLE_W-1:0];
-  wire signed [SAMPLE_W-1:0] al_z_q = aligned_z[2*SAMPLE_W-1:SAMPLE_W];
-  wire signed [VALUE_W-1:0] al_y_i = aligned_y[VALUE_W-1:0];
-  wire signed [VALUE_W-1:0] al_y_q = aligned_y[2*VALUE_W-1:VALUE_W];
-
-  wire signed [2*SAMPLE_W-1:0] al_sq_i = al_z_i * al_z_i;
-  wire signed [2*SAMPLE_W-1:0] al_sq_q = al_z_q * al_z_q;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fit_valid1_reg <= 1'b0;
-      fit_valid2_reg <= 1'b0;
-    end else begin
-      fit_valid1_reg <= aligned_valid && (state_reg == S_FIT_WAIT);
-      fit_valid2_reg <= fit_valid1_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    fit_prod_reg[0] <= al_z_i * al_y_i;
-    fit_prod_reg[1] <= al_z_q * al_y_q;
-    fit_prod_reg[2] <= al_z_i * al_y_q;
-    fit_prod_reg[3] <= al_z_q * al_y_i;
-    fit_sq_reg[0] <= al_sq_i;
-    fit_sq_reg[1] <= al_sq_q;
-    fit_z1_reg[0] <= al_z_i;
-    fit_z1_reg[1] <= al_z_q;
-    fit_y1_reg[0] <= al_y_i;
-    fit_y1_reg[1] <= al_y_q;
-    fit_cross_reg[0] <= fit_prod_reg[0] + fit_prod_reg[1];
-    fit_cross_reg[1] <= fit_prod_reg[2] - fit_prod_reg[3];
-    fit_pow_reg <= {1'b0, fit_sq_reg[0]} + {1'b0, fit_sq_reg[1]};
-    fit_z2_reg[0] <= fit_z1_reg[0];
-    fit_z2_reg[1] <= fit_z1_reg[1];
-    fit_y2_reg[0] <= fit_y1_reg[0];
-    fit_y2_reg[1] <= fit_y1_reg[1];
-  end
-
-  always @(posedge clk) begin
-    if (state_reg == S_FIT_ISSUE) begin
-      fit_count_reg <= {COUNT_W{1'b0}};
-      sum_z_reg[0] <= {SZ_W{1'b0}};
-      sum_z_reg[1] <= {SZ_W{1'b0}};
-      sum_y_reg[0] <= {SY_W{1'b0}};
-      sum_y_reg[1] <= {SY_W{1'b0}};
-      sum_pow_reg <= {PZZ_W{1'b0}};
-      sum_cross_reg[0] <= {CZY_W{1'b0}};
-      sum_cross_reg[1] <= {CZY_W{1'b0}};
-    end else if (fit_valid2_reg) begin
-      fit_count_reg <= fit_count_reg + 1'b1;
-      sum_z_reg[0] <= sum_z_reg[0] + {{(SZ_W - SAMPLE_W) {fit_z2_reg[0][SAMPLE_W-1]}}, fit_z2_reg[0]};
-      sum_z_reg[1] <= sum_z_reg[1] + {{(SZ_W - SAMPLE_W) {fit_z2_reg[1][SAMPLE_W-1]}}, fit_z2_reg[1]};
-      sum_y_reg[0] <= sum_y_reg[0] + {{(SY_W - VALUE_W) {fit_y2_reg[0][VALUE_W-1]}}, fit_y2_reg[0]};
-      sum_y_reg[1] <= sum_y_reg[1] + {{(SY_W - VALUE_W) {fit_y2_reg[1][VALUE_W-1]}}, fit_y2_reg[1]};
-      sum_pow_reg <= sum_pow_reg + {{(PZZ_W - 2 * SAMPLE_W - 1) {1'b0}}, fit_pow_reg};
-      sum_cross_reg[0] <= sum_cross_reg[0] + {{(CZY_W - CP_W - 1) {fit_cross_reg[0][CP_W]}}, fit_cross_reg[0]};
-      sum_cross_reg[1] <= sum_cross_reg[1] + {{(CZY_W - CP_W - 1) {fit_cross_reg[1][CP_W]}}, fit_cross_reg[1]};
-    end
-  end
-
-  // Sums scaled to the per-sample mean: a = 16 mz, b = 16 my, P8 and C8 in 2^-8
-  wire signed [A_W-1:0] mean_z[0:1];
-  wire signed [B_W-1:0] mean_y[0:1];
-  wire signed [C8_W-1:0] cross8[0:1];
-  wire [P8_W-2:0] pow8_bits = verify_reg ? sum_pow_reg[VERIFY_LOG2-8+:P8_W-1]
-      : sum_pow_reg[FIT_LOG2-8+:P8_W-1];
-  wire signed [DEN_W-1:0] pow8 = $signed({{(DEN_W - P8_W + 1) {1'b0}}, pow8_bits});
-
-  // The scaled sums fit the kept widths, so their top bits are sign copies
-  genvar part;
-  generate
-    for (part = 0; part < 2; part = part + 1) begin : g_mean
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [SZ_W-1:0] z_scaled = verify_reg
-          ? (sum_z_reg[part] >>> (VERIFY_LOG2 - 4)) : (sum_z_reg[part] >>> (FIT_LOG2 - 4));
-      wire signed [SY_W-1:0] y_scaled = verify_reg
-          ? (sum_y_reg[part] >>> (VERIFY_LOG2 - 4)) : (sum_y_reg[part] >>> (FIT_LOG2 - 4));
-      wire signed [CZY_W-1:0] c_scaled = verify_reg
-          ? (sum_cross_reg[part] >>> (VERIFY_LOG2 - 8)) : (sum_cross_reg[part] >>> (FIT_LOG2 - 8));
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign mean_z[part] = z_scaled[A_W-1:0];
-      assign mean_y[part] = y_scaled[B_W-1:0];
-      assign cross8[part] = c_scaled[C8_W-1:0];
-    end
-  endgenerate
-
-  // Fit arithmetic
-  reg signed [AA_W-1:0] aa_reg[0:1];
-  reg signed [AB_W-1:0] ab_reg[0:3];
-  reg signed [AA_W:0] asq_reg;
-  reg signed [AB_W:0] conj_ab_reg[0:1];
-  reg signed [DEN_W-1:0] den_reg;
-  reg signed [NUM_W-1:0] num_reg[0:1];
-  reg signed [VALUE_W-1:0] gain_reg[0:1];
-  reg signed [GA_W-1:0] ga_reg[0:3];
-  reg [V_W-1:0] gsq_reg[0:1];
-  reg signed [D20_W-1:0] d20_reg[0:1];
-  reg [V_W-1:0] vnorm_reg;
-  reg [VALUE_W-1:0] gmax_reg;
-  reg signed [VALUE_W-1:0] dc_reg[0:1];
-  reg signed [7:0] shift0_reg;
+  // Gain, DC and reciprocal fit
+  wire [COUNT_W-1:0] fit_count = verify_reg ? VERIFY_SAMPLES : FIT_SAMPLES;
   reg [SHIFT_W-1:0] shift_reg;
-  reg signed [VALUE_W-1:0] recip_reg[0:1];
-  reg [VALUE_W-1:0] gain_out_reg[0:1];
-  reg [VALUE_W-1:0] dc_out_reg[0:1];
-  reg [VALUE_W-1:0] recip_out_reg[0:1];
-  reg [SHIFT_W-1:0] shift_out_reg;
+  wire fit_full;
+  wire den_positive;
+  wire [DIV_W-1:0] gain_num;
+  wire [DIV_W-1:0] gain_den;
+  wire gain_sat;
+  wire [2*VALUE_W-1:0] vnorm;
+  wire signed [7:0] shift0;
+  wire recip_fits;
+  wire [DIV_W-1:0] recip_num;
 
-  wire [NUM_W-1:0] num_mag_i = num_reg[0][NUM_W-1] ? -num_reg[0] : num_reg[0];
-  wire [NUM_W-1:0] num_mag_q = num_reg[1][NUM_W-1] ? -num_reg[1] : num_reg[1];
-  wire [NUM_W-1:0] den_twice = {den_reg, 1'b0};
-  wire [VALUE_W-1:0] gmag_i = gain_reg[0][VALUE_W-1] ? -gain_reg[0] : gain_reg[0];
-  wire [VALUE_W-1:0] gmag_q = gain_reg[1][VALUE_W-1] ? -gain_reg[1] : gain_reg[1];
-  wire [V_W-1:0] gmax_shifted = {{(V_W - VALUE_W) {1'b0}}, gmax_reg} << shift0_reg[5:0];
-  wire [DIV_W-1:0] recip_num_i = {{(DIV_W - VALUE_W) {1'b0}}, gmag_i} << shift_reg;
-  wire [DIV_W-1:0] recip_num_q = {{(DIV_W - VALUE_W) {1'b0}}, gmag_q} << shift_reg;
-
-  // DC in 2^-20 counts
-  localparam signed [D20_W-1:0] D_HALF = 1 << (DC_SHIFT - 1);
-  localparam signed [D20_W-DC_SHIFT-1:0] DC_MAX = (1 << (VALUE_W - 1)) - 1;
-  localparam signed [D20_W-DC_SHIFT-1:0] DC_MIN = -(1 << (VALUE_W - 1));
-  wire signed [D20_W-1:0] y_scaled20[0:1];
-  wire signed [D20_W-1:0] ga_ext[0:3];
-
-  assign y_scaled20[0] = {{(D20_W - B_W - 16) {mean_y[0][B_W-1]}}, mean_y[0], 16'h0000};
-  assign y_scaled20[1] = {{(D20_W - B_W - 16) {mean_y[1][B_W-1]}}, mean_y[1], 16'h0000};
-  assign ga_ext[0] = {{(D20_W - GA_W) {ga_reg[0][GA_W-1]}}, ga_reg[0]};
-  assign ga_ext[1] = {{(D20_W - GA_W) {ga_reg[1][GA_W-1]}}, ga_reg[1]};
-  assign ga_ext[2] = {{(D20_W - GA_W) {ga_reg[2][GA_W-1]}}, ga_reg[2]};
-  assign ga_ext[3] = {{(D20_W - GA_W) {ga_reg[3][GA_W-1]}}, ga_reg[3]};
-
-  wire signed [V_W-1:0] gain_sq_i = gain_reg[0] * gain_reg[0];
-  wire signed [V_W-1:0] gain_sq_q = gain_reg[1] * gain_reg[1];
-
-  function [6:0] msb_index;
-    input [V_W-1:0] value;
-    integer bit_index;
-    begin
-      msb_index = 7'd0;
-      for (bit_index = 0; bit_index < V_W; bit_index = bit_index + 1) begin
-        if (value[bit_index]) begin
-          msb_index = bit_index[6:0];
-        end
-      end
-    end
-  endfunction
-
-  // Division request for a gain part: saturate at |G| >= 2, otherwise divide
-  // |Num| by 2 Den for 17 fraction bits, which is |Num| 2^16 / Den
-  wire gain_sat_i = (num_mag_i >= den_twice);
-  wire gain_sat_q = (num_mag_q >= den_twice);
+  sbd_align_fit #(
+      .VALUE_W(VALUE_W),
+      .SHIFT_W(SHIFT_W),
+      .COUNT_W(COUNT_W),
+      .DIV_W  (DIV_W),
+      .QUOT_W (QUOT_W)
+  ) u_fit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .verify       (verify_reg),
+      .samples      (fit_count),
+      .clear        (state_reg == S_FIT_ISSUE),
+      .collect      (state_reg == S_FIT_WAIT),
+      .aligned_valid(aligned_valid),
+      .aligned_z    (aligned_z),
+      .aligned_y    (aligned_y),
+      .full         (fit_full),
+      .fit_mul      (state_reg == S_FIT_MUL),
+      .fit_add      (state_reg == S_FIT_ADD),
+      .fit_sub      (state_reg == S_FIT_SUB),
+      .gain_i       (state_reg == S_GAIN_I),
+      .gain_q       (state_reg == S_GAIN_Q),
+      .dc_mul       (state_reg == S_DC_MUL),
+      .dc_add       (state_reg == S_DC_ADD),
+      .dc_round     (state_reg == S_DC_ROUND),
+      .recip_i      (state_reg == S_RECIP_I),
+      .recip_q      (state_reg == S_RECIP_Q),
+      .first_step   (step_reg == 3'd0),
+      .div_done     (div_done),
+      .div_quotient (div_quotient),
+      .den_positive (den_positive),
+      .gain_num     (gain_num),
+      .gain_den     (gain_den),
+      .gain_sat     (gain_sat),
+      .vnorm        (vnorm),
+      .shift0       (shift0),
+      .recip_fits   (recip_fits),
+      .shift        (shift_reg),
+      .recip_num    (recip_num),
+      .publish      (state_reg == S_DONE),
+      .gain         (gain),
+      .dc           (dc),
+      .recip        (recip),
+      .recip_shift  (recip_shift)
+  );
 
   // Control
-  wire fit_full = fit_valid2_reg && (fit_count_reg == fit_samples_reg - 1'b1);
-  reg  fit_full_reg;
+  reg fit_full_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -549,13 +388,13 @@ module sbd_align #(
         S_GAIN_I, S_GAIN_Q: begin
           // Step 0 issues the division, step 1 waits for it
           if (step_reg == 3'd0) begin
-            if (den_reg <= 0) begin
+            if (!den_positive) begin
               state_reg <= S_FAIL;
             end else begin
               div_bits_reg <= GAIN_BITS;
-              div_den_reg <= den_twice;
-              div_num_reg <= (state_reg == S_GAIN_I) ? num_mag_i : num_mag_q;
-              div_start_reg <= !((state_reg == S_GAIN_I) ? gain_sat_i : gain_sat_q);
+              div_den_reg <= gain_den;
+              div_num_reg <= gain_num;
+              div_start_reg <= !gain_sat;
               step_reg <= 3'd1;
             end
           end else if (!div_start_reg && !div_busy) begin
@@ -567,16 +406,16 @@ module sbd_align #(
         S_DC_ADD: state_reg <= S_DC_ROUND;
         S_DC_ROUND: state_reg <= S_RECIP_SHIFT;
         S_RECIP_SHIFT: begin
-          if ((vnorm_reg == {V_W{1'b0}}) || (shift0_reg < 0)) begin
+          if ((vnorm == {(2 * VALUE_W) {1'b0}}) || (shift0 < 0)) begin
             state_reg <= S_FAIL;
-          end else if (gmax_shifted < vnorm_reg) begin
-            shift_reg <= shift0_reg[SHIFT_W-1:0];
+          end else if (recip_fits) begin
+            shift_reg <= shift0[SHIFT_W-1:0];
             step_reg  <= 3'd0;
             state_reg <= S_RECIP_I;
-          end else if (shift0_reg == 0) begin
+          end else if (shift0 == 0) begin
             state_reg <= S_FAIL;
           end else begin
-            shift_reg <= shift0_reg[SHIFT_W-1:0] - 1'b1;
+            shift_reg <= shift0[SHIFT_W-1:0] - 1'b1;
             step_reg  <= 3'd0;
             state_reg <= S_RECIP_I;
           end
@@ -584,8 +423,8 @@ module sbd_align #(
         S_RECIP_I, S_RECIP_Q: begin
           if (step_reg == 3'd0) begin
             div_bits_reg <= RECIP_BITS;
-            div_den_reg <= {{(DIV_W - V_W) {1'b0}}, vnorm_reg};
-            div_num_reg <= (state_reg == S_RECIP_I) ? recip_num_i : recip_num_q;
+            div_den_reg <= {{(DIV_W - 2 * VALUE_W) {1'b0}}, vnorm};
+            div_num_reg <= recip_num;
             div_start_reg <= 1'b1;
             step_reg <= 3'd1;
           end else if (!div_start_reg && !div_busy) begin
@@ -632,178 +471,6 @@ module sbd_align #(
     end
   end
 
-  // Rounding drops the low bits, and the taps are far inside the kept range
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [TP_W-1:0] tp_a_round = tp_a_reg + TP_HALF;
-  wire signed [TP_W-1:0] tp_b_round = tp_b_reg + TP_HALF;
-  wire signed [TP_W-1:0] tp_c_round = tp_c_reg + TP_HALF;
-  wire signed [TX_W-1:0] tx_m1_round = tx_reg[0] + TX_HALF16;
-  wire signed [TX_W-1:0] tx_0_round = tx_reg[1] + TX_HALF25;
-  wire signed [TX_W-1:0] tx_1_round = tx_reg[2] + TX_HALF25;
-  wire signed [TX_W-1:0] tx_2_round = tx_reg[3] + TX_HALF16;
-  wire signed [TZ_W-1:0] tz_m1_round = tz_m1_reg + TZ_HALF;
-  wire signed [TZ_W-1:0] tz_2_round = tz_2_reg + TZ_HALF;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Taps from mu: products of two factors, rounded to Q.24, times a third
-  // factor, then the two sixths by a constant
-  always @(posedge clk) begin
-    if (state_reg == S_TAPS) begin
-      case (step_reg)
-        3'd0: begin
-          t_reg <= $signed({3'b000, delay_frac_reg});
-          t_minus1_reg <= $signed({3'b000, delay_frac_reg}) - T_ONE;
-          t_plus1_reg <= $signed({3'b000, delay_frac_reg}) + T_ONE;
-          t_minus2_reg <= $signed({3'b000, delay_frac_reg}) - T_TWO;
-          two_minus_t_reg <= T_TWO - $signed({3'b000, delay_frac_reg});
-        end
-        3'd1: begin
-          tp_a_reg <= t_reg * t_minus1_reg;
-          tp_b_reg <= t_plus1_reg * t_minus1_reg;
-          tp_c_reg <= t_reg * t_plus1_reg;
-        end
-        3'd2: begin
-          tq_a_reg <= tp_a_round[TP_W-1:8];
-          tq_b_reg <= tp_b_round[TP_W-1:8];
-          tq_c_reg <= tp_c_round[TP_W-1:8];
-        end
-        3'd3: begin
-          tx_reg[0] <= tq_a_reg * two_minus_t_reg;
-          tx_reg[1] <= tq_b_reg * t_minus2_reg;
-          tx_reg[2] <= tq_c_reg * two_minus_t_reg;
-          tx_reg[3] <= tq_a_reg * t_plus1_reg;
-        end
-        3'd4: begin
-          ty_m1_reg <= tx_m1_round[16+:TY_W];
-          ty_2_reg  <= tx_2_round[16+:TY_W];
-          tap0_reg  <= tx_0_round[25+:COEF_W];
-          tap1_reg  <= tx_1_round[25+:COEF_W];
-        end
-        3'd5: begin
-          tz_m1_reg <= ty_m1_reg * SIXTH;
-          tz_2_reg  <= ty_2_reg * SIXTH;
-        end
-        default: begin
-          coef_reg[0*COEF_W+:COEF_W] <= tz_m1_round[32+:COEF_W];
-          coef_reg[1*COEF_W+:COEF_W] <= tap0_reg;
-          coef_reg[2*COEF_W+:COEF_W] <= tap1_reg;
-          coef_reg[3*COEF_W+:COEF_W] <= tz_2_round[32+:COEF_W];
-        end
-      endcase
-    end
-  end
-
-  // Fit datapath
-  always @(posedge clk) begin
-    case (state_reg)
-      S_FIT_ISSUE: begin
-        fit_samples_reg <= verify_reg ? VERIFY_SAMPLES : FIT_SAMPLES;
-      end
-      S_FIT_MUL: begin
-        aa_reg[0] <= mean_z[0] * mean_z[0];
-        aa_reg[1] <= mean_z[1] * mean_z[1];
-        ab_reg[0] <= mean_z[0] * mean_y[0];
-        ab_reg[1] <= mean_z[1] * mean_y[1];
-        ab_reg[2] <= mean_z[0] * mean_y[1];
-        ab_reg[3] <= mean_z[1] * mean_y[0];
-      end
-      S_FIT_ADD: begin
-        asq_reg <= aa_reg[0] + aa_reg[1];
-        conj_ab_reg[0] <= ab_reg[0] + ab_reg[1];
-        conj_ab_reg[1] <= ab_reg[2] - ab_reg[3];
-      end
-      S_FIT_SUB: begin
-        den_reg <= pow8 - {{(DEN_W - AA_W - 1) {asq_reg[AA_W]}}, asq_reg};
-        num_reg[0] <= {{(NUM_W - C8_W) {cross8[0][C8_W-1]}}, cross8[0]}
-            - {{(NUM_W - AB_W - 1) {conj_ab_reg[0][AB_W]}}, conj_ab_reg[0]};
-        num_reg[1] <= {{(NUM_W - C8_W) {cross8[1][C8_W-1]}}, cross8[1]}
-            - {{(NUM_W - AB_W - 1) {conj_ab_reg[1][AB_W]}}, conj_ab_reg[1]};
-      end
-      S_DC_MUL: begin
-        ga_reg[0]  <= gain_reg[0] * mean_z[0];
-        ga_reg[1]  <= gain_reg[1] * mean_z[1];
-        ga_reg[2]  <= gain_reg[0] * mean_z[1];
-        ga_reg[3]  <= gain_reg[1] * mean_z[0];
-        gsq_reg[0] <= gain_sq_i;
-        gsq_reg[1] <= gain_sq_q;
-      end
-      S_DC_ADD: begin
-        d20_reg[0] <= y_scaled20[0] + D_HALF - ga_ext[0] + ga_ext[1];
-        d20_reg[1] <= y_scaled20[1] + D_HALF - ga_ext[2] - ga_ext[3];
-        vnorm_reg  <= gsq_reg[0] + gsq_reg[1];
-        gmax_reg   <= (gmag_i > gmag_q) ? gmag_i : gmag_q;
-      end
-      S_DC_ROUND: begin
-        dc_reg[0] <= clamp_value(d20_reg[0][D20_W-1:DC_SHIFT]);
-        dc_reg[1] <= clamp_value(d20_reg[1][D20_W-1:DC_SHIFT]);
-        shift0_reg <= $signed(
-            {1'b0, msb_index(vnorm_reg)}
-        ) - $signed(
-            {1'b0, msb_index({{(V_W - VALUE_W) {1'b0}}, gmax_reg})}
-        );
-      end
-      default: begin
-      end
-    endcase
-
-    if ((state_reg == S_GAIN_I) && (step_reg == 3'd0)) begin
-      gain_reg[0] <= num_reg[0][NUM_W-1] ? -VALUE_MAX : VALUE_MAX;
-    end
-    if ((state_reg == S_GAIN_Q) && (step_reg == 3'd0)) begin
-      gain_reg[1] <= num_reg[1][NUM_W-1] ? -VALUE_MAX : VALUE_MAX;
-    end
-    if (div_done && (state_reg == S_GAIN_I)) begin
-      gain_reg[0] <= num_reg[0][NUM_W-1] ? -$signed({1'b0, div_quotient}) :
-          $signed({1'b0, div_quotient});
-    end
-    if (div_done && (state_reg == S_GAIN_Q)) begin
-      gain_reg[1] <= num_reg[1][NUM_W-1] ? -$signed({1'b0, div_quotient}) :
-          $signed({1'b0, div_quotient});
-    end
-    if (div_done && (state_reg == S_RECIP_I)) begin
-      recip_reg[0] <= gain_reg[0][VALUE_W-1] ? -$signed({1'b0, div_quotient}) :
-          $signed({1'b0, div_quotient});
-    end
-    if (div_done && (state_reg == S_RECIP_Q)) begin
-      recip_reg[1] <= gain_reg[1][VALUE_W-1] ? $signed({1'b0, div_quotient}) :
-          -$signed({1'b0, div_quotient});
-    end
-  end
-
-  function signed [VALUE_W-1:0] clamp_value;
-    input signed [D20_W-DC_SHIFT-1:0] value;
-    begin
-      if (value > DC_MAX) begin
-        clamp_value = VALUE_MAX;
-      end else if (value < DC_MIN) begin
-        clamp_value = VALUE_MIN;
-      end else begin
-        clamp_value = value[VALUE_W-1:0];
-      end
-    end
-  endfunction
-
-  // Published results
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      gain_out_reg[0] <= {VALUE_W{1'b0}};
-      gain_out_reg[1] <= {VALUE_W{1'b0}};
-      dc_out_reg[0] <= {VALUE_W{1'b0}};
-      dc_out_reg[1] <= {VALUE_W{1'b0}};
-      recip_out_reg[0] <= {VALUE_W{1'b0}};
-      recip_out_reg[1] <= {VALUE_W{1'b0}};
-      shift_out_reg <= {SHIFT_W{1'b0}};
-    end else if (state_reg == S_DONE) begin
-      gain_out_reg[0] <= gain_reg[0];
-      gain_out_reg[1] <= gain_reg[1];
-      dc_out_reg[0] <= dc_reg[0];
-      dc_out_reg[1] <= dc_reg[1];
-      recip_out_reg[0] <= recip_reg[0];
-      recip_out_reg[1] <= recip_reg[1];
-      shift_out_reg <= shift_reg;
-    end
-  end
-
   // Streams: a correlation pass reads y from lag d0 and z from 0, a fit reads
   // z from n = 8 and y from 8 + D_int - 1, three samples longer
   wire xc_issue = (state_reg == S_XC_ISSUE) && !stream_busy;
@@ -811,7 +478,6 @@ module sbd_align #(
   wire signed [INDEX_W-1:0] pass_lag = LAG_FIRST + $signed(
       {{(INDEX_W - PASS_W - 6) {1'b0}}, pass_reg, 6'd0}
   );
-  wire [COUNT_W-1:0] fit_count = verify_reg ? VERIFY_SAMPLES : FIT_SAMPLES;
 
   assign stream_start = xc_issue || fit_issue;
   assign stream_z_first = xc_issue ? {INDEX_W{1'b0}} : FIT_FIRST;
@@ -826,10 +492,5 @@ module sbd_align #(
   assign fail = fail_reg;
   assign delay_int = delay_int_reg;
   assign delay_frac = delay_frac_reg;
-  assign farrow_coef = coef_reg;
-  assign gain = {gain_out_reg[1], gain_out_reg[0]};
-  assign dc = {dc_out_reg[1], dc_out_reg[0]};
-  assign recip = {recip_out_reg[1], recip_out_reg[0]};
-  assign recip_shift = shift_out_reg;
 
 endmodule

@@ -50,7 +50,6 @@ module sbd_correlator #(
   localparam integer RES_W = 96;
   localparam integer VEC_W = 35;
   localparam integer LIMB_W = 17;
-  localparam integer FRAC_W = 6;
   localparam integer ADDR_W = 9;
   localparam integer COEF_FRAC = 14;
 
@@ -72,21 +71,12 @@ module sbd_correlator #(
   localparam integer KIND_W = 3;
   localparam integer GRAM_FIELD_W = KIND_W + 2 * COL_W;
   localparam integer PROD_FIELD_W = 2 * ENTRY_W + 2;
-  localparam [KIND_W-1:0] KIND_ERR = 3'd1;
-  localparam [KIND_W-1:0] KIND_GRAM = 3'd2;
-  localparam [KIND_W-1:0] KIND_BVEC = 3'd3;
-  localparam [KIND_W-1:0] KIND_EE = 3'd4;
-  localparam [KIND_W-1:0] KIND_EZ = 3'd5;
 
   // Sample spacing of the pair stream
   localparam integer GAP_W = ENTRY_W;
   localparam integer GRAM_GAP_INT = SLOTS - 1;
   localparam [GAP_W-1:0] GRAM_GAP = GRAM_GAP_INT[GAP_W-1:0];
   localparam [GAP_W-1:0] VERIFY_GAP = 3;
-
-  // Priming: three pairs fill the memory taps, e lags one sample
-  localparam [2:0] GRAM_FIRST = 3'd3;
-  localparam [2:0] BVEC_FIRST = 3'd4;
 
   // Issue to lane sum: issue register, lane (5), tree
   localparam integer SUM_LAT = 6 + LEVELS;
@@ -103,8 +93,6 @@ module sbd_correlator #(
   localparam [2:0] B_LAST_STEP = 3'd2;
   localparam [1:0] B_ROUND = 2'd2;
 
-  localparam [PART_W-1:0] UNITY = 1 << 15;
-  localparam [PART_W-1:0] ONE = 1;
   localparam [Z_W:0] E_HALF = 1 << (COEF_FRAC - 1);
 
   // Limb k of A and l of V of each step, k + l is the column of the sum
@@ -123,32 +111,6 @@ module sbd_correlator #(
     input [2:0] step;
     begin
       step_v_limb = step == 3'd2 || step == 3'd4 || step == 3'd5;
-    end
-  endfunction
-
-  function automatic [PART_W-1:0] v_limb;
-    input [VEC_W-1:0] value;
-    input high;
-    begin
-      if (high) begin
-        v_limb = value[VEC_W-1:LIMB_W];
-      end else begin
-        v_limb = {{(PART_W - LIMB_W) {1'b0}}, value[LIMB_W-1:0]};
-      end
-    end
-  endfunction
-
-  function automatic [PART_W-1:0] z_part;
-    input [Z_PART_W-1:0] value;
-    begin
-      z_part = {{(PART_W - Z_PART_W) {value[Z_PART_W-1]}}, value};
-    end
-  endfunction
-
-  function automatic [PART_W-1:0] z_minus_twice;
-    input [Z_PART_W-1:0] value;
-    begin
-      z_minus_twice = -(z_part(value) << 1);
     end
   endfunction
 
@@ -228,25 +190,15 @@ module sbd_correlator #(
       .u_last     (u_last)
   );
 
-  // Sample slots of GRAM
-  reg slot_reg;
-  reg [ENTRY_W-1:0] slot_cycle_reg;
-  reg slot_extra_reg;
-  reg slot_last_reg;
-  reg [2:0] started_reg;
-  reg gram_en_reg;
-  reg bvec_en_reg;
-  reg [CPLX_W-1:0] u_cur[0:COLUMNS-1];
-  reg [CPLX_W-1:0] u_prev[0:COLUMNS-1];
-  reg [CPLX_W-1:0] e_prev_reg;
+  // Sample slots of GRAM and the z term of e(n)
+  wire slot;
+  wire [ENTRY_W-1:0] slot_cycle;
+  wire slot_extra;
+  wire slot_end;
   wire [CPLX_W-1:0] e_next;
-  reg [Z_W-1:0] z_cur_reg;
   reg signed [Z_W:0] z_term_re_reg;
   reg signed [Z_W:0] z_term_im_reg;
 
-  wire slot_end = slot_reg && slot_cycle_reg == LAST_SLOT;
-  wire extra_start = slot_end && slot_last_reg && !slot_extra_reg;
-  wire slot_start = u_valid || extra_start;
   wire signed [Z_PART_W-1:0] u_z_re = u_z[Z_PART_W-1:0];
   wire signed [Z_PART_W-1:0] u_z_im = u_z[Z_W-1:Z_PART_W];
   wire signed [Z_W:0] z_scaled_re = {
@@ -255,49 +207,9 @@ module sbd_correlator #(
   wire signed [Z_W:0] z_scaled_im = {
     {(Z_W + 1 - Z_PART_W - COEF_FRAC) {u_z_im[Z_PART_W-1]}}, u_z_im, {COEF_FRAC{1'b0}}
   };
-  integer col;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      slot_reg       <= 1'b0;
-      slot_cycle_reg <= {ENTRY_W{1'b0}};
-      slot_extra_reg <= 1'b0;
-      slot_last_reg  <= 1'b0;
-      started_reg    <= 3'd0;
-      gram_en_reg    <= 1'b0;
-      bvec_en_reg    <= 1'b0;
-    end else if (start_op) begin
-      slot_reg    <= 1'b0;
-      started_reg <= 3'd0;
-    end else if (slot_start) begin
-      slot_reg       <= 1'b1;
-      slot_cycle_reg <= {ENTRY_W{1'b0}};
-      slot_extra_reg <= extra_start;
-      slot_last_reg  <= u_last;
-      gram_en_reg    <= !extra_start && started_reg >= GRAM_FIRST;
-      bvec_en_reg    <= started_reg >= BVEC_FIRST;
-      if (started_reg != BVEC_FIRST) begin
-        started_reg <= started_reg + 3'd1;
-      end
-    end else if (slot_end) begin
-      slot_reg <= 1'b0;
-    end else if (slot_reg) begin
-      slot_cycle_reg <= slot_cycle_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (slot_start) begin
-      for (col = 0; col < COLUMNS; col = col + 1) begin
-        u_prev[col] <= u_cur[col];
-      end
-      e_prev_reg <= e_next;
-    end
     if (u_valid) begin
-      for (col = 0; col < COLUMNS; col = col + 1) begin
-        u_cur[col] <= u_bus[col*CPLX_W+:CPLX_W];
-      end
-      z_cur_reg <= u_z;
       z_term_re_reg <= z_scaled_re - E_HALF;
       z_term_im_reg <= z_scaled_im - E_HALF;
     end
@@ -312,10 +224,10 @@ module sbd_correlator #(
   reg [COL_W-1:0] row_reg;
   reg [1:0] round_reg;
   reg [2:0] step_reg;
-  reg [ADDR_W-1:0] loc_addr;
+  wire [ADDR_W-1:0] loc_addr;
 
   sbd_corr_schedule u_schedule (
-      .gram_cycle(slot_cycle_reg),
+      .gram_cycle(slot_cycle),
       .gram_word (gram_word),
       .prod_row  (row_reg),
       .prod_round(round_reg[0]),
@@ -327,9 +239,7 @@ module sbd_correlator #(
       .b_word    (b_loc_word)
   );
 
-  // VERIFY pair and its two issue cycles
-  reg [CPLX_W-1:0] ver_y_reg;
-  reg [Z_W-1:0] ver_x_reg;
+  // VERIFY pair, issued in two cycles
   reg ver_first_reg;
   reg ver_second_reg;
 
@@ -341,186 +251,82 @@ module sbd_correlator #(
       ver_first_reg  <= pair_take && !gram_op;
       ver_second_reg <= ver_first_reg;
     end
-    if (pair_take) begin
-      ver_y_reg <= s_pair_y;
-      ver_x_reg <= s_pair_z;
-    end
-  end
-
-  // Vector of the product modes
-  reg [2*VEC_W-1:0] vec_file[0:COLUMNS-1];
-  reg [FRAC_W-1:0] frac_reg;
-  reg [2:0] frac_limb_reg;
-  reg [PART_W-1:0] frac_scale_reg;
-
-  always @(posedge clk) begin
-    if (phase_reg == PH_VLOAD) begin
-      vec_file[count_reg] <= vec_data;
-      frac_reg <= vec_frac;
-    end
-  end
-
-  // 2^F as 2^f at limb column F / 17
-  localparam [FRAC_W-1:0] FRAC_LIMB1 = 6'd17;
-  localparam [FRAC_W-1:0] FRAC_LIMB2 = 6'd34;
-  localparam [FRAC_W-1:0] FRAC_LIMB3 = 6'd51;
-
-  always @(posedge clk) begin
-    if (frac_reg >= FRAC_LIMB3) begin
-      frac_limb_reg  <= 3'd3;
-      frac_scale_reg <= ONE << (frac_reg - FRAC_LIMB3);
-    end else if (frac_reg >= FRAC_LIMB2) begin
-      frac_limb_reg  <= 3'd2;
-      frac_scale_reg <= ONE << (frac_reg - FRAC_LIMB2);
-    end else if (frac_reg >= FRAC_LIMB1) begin
-      frac_limb_reg  <= 3'd1;
-      frac_scale_reg <= ONE << (frac_reg - FRAC_LIMB1);
-    end else begin
-      frac_limb_reg  <= 3'd0;
-      frac_scale_reg <= ONE << frac_reg;
-    end
   end
 
   // b_i of the current row
   wire [LANE_W-1:0] b_lane = b_loc_word[LANE_W+ENTRY_W-1:ENTRY_W];
   wire [ENTRY_W-1:0] b_entry = b_loc_word[ENTRY_W-1:0];
 
-  // Issue bundle of each logical lane
-  reg [LANES-1:0] iss_file;
-  reg [2*LANES-1:0] iss_limb;
-  reg [LANES-1:0] iss_conj;
-  reg [LANES*CPLX_W-1:0] iss_a;
-  reg [LANES*CPLX_W-1:0] iss_b;
-  reg [LANES*ENTRY_W-1:0] iss_entry;
-  reg [LANES-1:0] iss_acc;
-  reg [LANES-1:0] iss_clear;
-  reg [LANES-1:0] iss_sum;
-
-  reg [KIND_W-1:0] kind;
-  reg [COL_W-1:0] index_i;
-  reg [COL_W-1:0] index_j;
-  reg diagonal_fill;
-  reg [PROD_FIELD_W-1:0] term;
-  reg [2*VEC_W-1:0] vec_value;
-  integer lane;
-
+  // Operand select, then rotation onto the physical lanes
   wire rows_issue = phase_reg == PH_ROWS;
   wire b_round = round_reg == B_ROUND;
   wire [1:0] a_limb = b_round ? step_reg[1:0] : step_a_limb(step_reg);
   wire v_high = step_v_limb(step_reg);
+  wire [LANES-1:0] iss_file_reg;
+  wire [2*LANES-1:0] iss_limb_reg;
+  wire [LANES-1:0] iss_conj_reg;
+  wire [LANES*CPLX_W-1:0] iss_a_reg;
+  wire [LANES*CPLX_W-1:0] iss_b_reg;
+  wire [LANES*ENTRY_W-1:0] iss_entry_reg;
+  wire [LANES-1:0] iss_acc_reg;
+  wire [LANES-1:0] iss_clear_reg;
+  wire [LANES-1:0] iss_sum_reg;
+  wire [2:0] frac_limb;
 
-  always @(*) begin
-    iss_file      = {LANES{1'b0}};
-    iss_limb      = {2 * LANES{1'b0}};
-    iss_conj      = {LANES{1'b0}};
-    iss_a         = {LANES * CPLX_W{1'b0}};
-    iss_b         = {LANES * CPLX_W{1'b0}};
-    iss_entry     = {LANES * ENTRY_W{1'b0}};
-    iss_acc       = {LANES{1'b0}};
-    iss_clear     = {LANES{1'b0}};
-    iss_sum       = {LANES{1'b0}};
-    kind          = {KIND_W{1'b0}};
-    index_i       = {COL_W{1'b0}};
-    index_j       = {COL_W{1'b0}};
-    diagonal_fill = 1'b0;
-    term          = {PROD_FIELD_W{1'b0}};
-    vec_value     = {2 * VEC_W{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (phase_reg == PH_CLEAR) begin
-        iss_acc[lane] = 1'b1;
-        iss_clear[lane] = 1'b1;
-        iss_entry[lane*ENTRY_W+:ENTRY_W] = count_reg;
-      end else if (slot_reg) begin
-        kind = gram_word[lane*GRAM_FIELD_W+:KIND_W];
-        index_i = gram_word[lane*GRAM_FIELD_W+KIND_W+:COL_W];
-        index_j = gram_word[lane*GRAM_FIELD_W+KIND_W+COL_W+:COL_W];
-        diagonal_fill = index_i == index_j && column_mask[index_i];
-        iss_entry[lane*ENTRY_W+:ENTRY_W] = slot_cycle_reg;
-        case (kind)
-          KIND_ERR: begin
-            iss_a[lane*CPLX_W+:CPLX_W] = u_cur[index_j];
-            iss_b[lane*CPLX_W+:CPLX_W] = coef[index_j*CPLX_W+:CPLX_W];
-            iss_sum[lane] = !slot_extra_reg;
-          end
-          KIND_GRAM: begin
-            iss_a[lane*CPLX_W+:CPLX_W] = diagonal_fill ? {{PART_W{1'b0}}, UNITY} : u_cur[index_i];
-            iss_b[lane*CPLX_W+:CPLX_W] = diagonal_fill ? {{PART_W{1'b0}}, UNITY} : u_cur[index_j];
-            iss_conj[lane] = 1'b1;
-            iss_acc[lane] = gram_en_reg;
-          end
-          KIND_BVEC: begin
-            iss_a[lane*CPLX_W+:CPLX_W] = u_prev[index_i];
-            iss_b[lane*CPLX_W+:CPLX_W] = e_prev_reg;
-            iss_conj[lane] = 1'b1;
-            iss_acc[lane] = bvec_en_reg;
-          end
-          KIND_EE: begin
-            iss_a[lane*CPLX_W+:CPLX_W] = e_prev_reg;
-            iss_b[lane*CPLX_W+:CPLX_W] = e_prev_reg;
-            iss_conj[lane] = 1'b1;
-            iss_acc[lane] = bvec_en_reg;
-          end
-          KIND_EZ: begin
-            iss_a[lane*CPLX_W+:CPLX_W] = {
-              z_part(z_cur_reg[Z_W-1:Z_PART_W]), z_part(z_cur_reg[Z_PART_W-1:0])
-            };
-            iss_b[lane*CPLX_W+:CPLX_W] = iss_a[lane*CPLX_W+:CPLX_W];
-            iss_conj[lane] = 1'b1;
-            iss_acc[lane] = gram_en_reg;
-          end
-          default: begin
-          end
-        endcase
-      end else if (rows_issue && !b_round) begin
-        term = prod_word[lane*PROD_FIELD_W+:PROD_FIELD_W];
-        vec_value = vec_file[term[PROD_FIELD_W-1:ENTRY_W+2]];
-        iss_file[lane] = 1'b1;
-        iss_limb[2*lane+:2] = a_limb;
-        iss_conj[lane] = term[ENTRY_W+1];
-        iss_entry[lane*ENTRY_W+:ENTRY_W] = term[ENTRY_W:1];
-        iss_b[lane*CPLX_W+:CPLX_W] = {
-          v_limb(vec_value[2*VEC_W-1:VEC_W], v_high), v_limb(vec_value[VEC_W-1:0], v_high)
-        };
-        iss_sum[lane] = term[0];
-      end else if (rows_issue && lane[LANE_W-1:0] == b_lane) begin
-        iss_file[lane] = 1'b1;
-        iss_limb[2*lane+:2] = a_limb;
-        iss_entry[lane*ENTRY_W+:ENTRY_W] = b_entry;
-        iss_b[lane*CPLX_W+:CPLX_W] = {{PART_W{1'b0}}, frac_scale_reg};
-        iss_sum[lane] = 1'b1;
-      end else if (ver_first_reg || ver_second_reg) begin
-        if (lane == 0) begin
-          iss_a[lane*CPLX_W+:CPLX_W] = ver_y_reg;
-          iss_b[lane*CPLX_W+:CPLX_W] = ver_y_reg;
-          iss_sum[lane] = ver_first_reg;
-        end else if (lane == 1) begin
-          iss_a[lane*CPLX_W+:CPLX_W] = ver_y_reg;
-          iss_b[lane*CPLX_W+:CPLX_W] = {
-            z_minus_twice(ver_x_reg[Z_W-1:Z_PART_W]), z_minus_twice(ver_x_reg[Z_PART_W-1:0])
-          };
-          iss_sum[lane] = ver_first_reg;
-        end else if (lane == 2) begin
-          iss_a[lane*CPLX_W+:CPLX_W] = {
-            z_part(ver_x_reg[Z_W-1:Z_PART_W]), z_part(ver_x_reg[Z_PART_W-1:0])
-          };
-          iss_b[lane*CPLX_W+:CPLX_W] = iss_a[lane*CPLX_W+:CPLX_W];
-          iss_sum[lane] = 1'b1;
-        end
-        iss_conj[lane] = 1'b1;
-      end
-    end
-  end
+  sbd_corr_operands #(
+      .LANES  (LANES),
+      .PART_W (PART_W),
+      .Z_W    (Z_W),
+      .COLUMNS(COLUMNS),
+      .SLOTS  (SLOTS),
+      .ENTRY_W(ENTRY_W),
+      .VEC_W  (VEC_W),
+      .LIMB_W (LIMB_W)
+  ) u_operands (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start_op),
+      .u_last     (u_last),
+      .u_valid    (u_valid),
+      .u_bus      (u_bus),
+      .u_z        (u_z),
+      .e_next     (e_next),
+      .vec_load   (phase_reg == PH_VLOAD),
+      .count      (count_reg),
+      .vec_data   (vec_data),
+      .pair_take  (pair_take),
+      .pair_y     (s_pair_y),
+      .pair_z     (s_pair_z),
+      .clear      (phase_reg == PH_CLEAR),
+      .slot       (slot),
+      .slot_cycle (slot_cycle),
+      .slot_extra (slot_extra),
+      .slot_end   (slot_end),
+      .gram_word  (gram_word),
+      .column_mask(column_mask),
+      .coef       (coef),
+      .rows_issue (rows_issue),
+      .b_round    (b_round),
+      .a_limb     (a_limb),
+      .v_high     (v_high),
+      .prod_word  (prod_word),
+      .b_lane     (b_lane),
+      .b_entry    (b_entry),
+      .vec_frac   (vec_frac),
+      .frac_limb  (frac_limb),
+      .ver_first  (ver_first_reg),
+      .ver_second (ver_second_reg),
+      .issue_file (iss_file_reg),
+      .issue_limb (iss_limb_reg),
+      .issue_conj (iss_conj_reg),
+      .issue_a    (iss_a_reg),
+      .issue_b    (iss_b_reg),
+      .issue_entry(iss_entry_reg),
+      .issue_acc  (iss_acc_reg),
+      .issue_clear(iss_clear_reg),
+      .issue_sum  (iss_sum_reg)
+  );
 
-  // Issue register, then rotation onto the physical lanes
-  reg [LANES-1:0] iss_file_reg;
-  reg [2*LANES-1:0] iss_limb_reg;
-  reg [LANES-1:0] iss_conj_reg;
-  reg [LANES*CPLX_W-1:0] iss_a_reg;
-  reg [LANES*CPLX_W-1:0] iss_b_reg;
-  reg [LANES*ENTRY_W-1:0] iss_entry_reg;
-  reg [LANES-1:0] iss_acc_reg;
-  reg [LANES-1:0] iss_clear_reg;
-  reg [LANES-1:0] iss_sum_reg;
   // Sample start, lane writes and issued entries, observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   reg iss_slot_first_reg;
@@ -531,87 +337,11 @@ module sbd_correlator #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      iss_file_reg       <= {LANES{1'b0}};
-      iss_acc_reg        <= {LANES{1'b0}};
-      iss_sum_reg        <= {LANES{1'b0}};
       iss_slot_first_reg <= 1'b0;
     end else begin
-      iss_file_reg       <= iss_file;
-      iss_acc_reg        <= iss_acc;
-      iss_sum_reg        <= iss_sum;
-      iss_slot_first_reg <= slot_reg && slot_cycle_reg == {ENTRY_W{1'b0}};
+      iss_slot_first_reg <= slot && slot_cycle == {ENTRY_W{1'b0}};
     end
-    iss_limb_reg  <= iss_limb;
-    iss_conj_reg  <= iss_conj;
-    iss_a_reg     <= iss_a;
-    iss_b_reg     <= iss_b;
-    iss_entry_reg <= iss_entry;
-    iss_clear_reg <= iss_clear;
   end
-
-  // Lanes
-  wire [LANES-1:0] lane_sum;
-  wire [LANES*PROD_W-1:0] lane_re;
-  wire [LANES*PROD_W-1:0] lane_im;
-  wire [LANES*2*ACC_W-1:0] lane_rd_data;
-  reg [LANE_W-1:0] rd_lane;
-  reg [ENTRY_W-1:0] rd_entry;
-  reg rd_lane_en;
-
-  genvar phys;
-  generate
-    for (phys = 0; phys < LANES; phys = phys + 1) begin : g_lane
-      localparam [LANE_W-1:0] PHYS = phys;
-      wire [LANE_W-1:0] logical = PHYS - op_rot_reg;
-
-      assign lane_issue_acc[phys] = iss_acc_reg[logical];
-      assign lane_issue_entry[phys*ENTRY_W+:ENTRY_W] = iss_entry_reg[logical*ENTRY_W+:ENTRY_W];
-
-      sbd_corr_lane #(
-          .PART_W (PART_W),
-          .ACC_W  (ACC_W),
-          .ENTRIES(SLOTS),
-          .ENTRY_W(ENTRY_W),
-          .LIMB_W (LIMB_W)
-      ) u_lane (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .issue_file (iss_file_reg[logical]),
-          .issue_limb (iss_limb_reg[2*logical+:2]),
-          .issue_conj (iss_conj_reg[logical]),
-          .issue_a    (iss_a_reg[logical*CPLX_W+:CPLX_W]),
-          .issue_b    (iss_b_reg[logical*CPLX_W+:CPLX_W]),
-          .issue_entry(iss_entry_reg[logical*ENTRY_W+:ENTRY_W]),
-          .issue_acc  (iss_acc_reg[logical]),
-          .issue_clear(iss_clear_reg[logical]),
-          .issue_sum  (iss_sum_reg[logical]),
-          .rd_en      (rd_lane_en && rd_lane == PHYS),
-          .rd_addr    (rd_entry),
-          .rd_data    (lane_rd_data[phys*2*ACC_W+:2*ACC_W]),
-          .prod_sum   (lane_sum[phys]),
-          .prod_re    (lane_re[phys*PROD_W+:PROD_W]),
-          .prod_im    (lane_im[phys*PROD_W+:PROD_W]),
-          .acc_write  (lane_write[phys])
-      );
-    end
-  endgenerate
-
-  // Lane sum
-  wire signed [SUM_W-1:0] sum_re;
-  wire signed [SUM_W-1:0] sum_im;
-
-  sbd_corr_tree #(
-      .LANES (LANES),
-      .LEVELS(LEVELS),
-      .IN_W  (PROD_W)
-  ) u_tree (
-      .clk   (clk),
-      .in_en (lane_sum),
-      .in_re (lane_re),
-      .in_im (lane_im),
-      .sum_re(sum_re),
-      .sum_im(sum_im)
-  );
 
   // Tags that travel with the issue to the lane sum
   localparam integer TAG_W = 9 + CLASS_W + COL_W;
@@ -629,14 +359,12 @@ module sbd_correlator #(
 
   wire row_last_step = b_round ? step_reg == B_LAST_STEP : !residual_op && round_reg[0] && step_reg == LAST_STEP;
   wire [CLASS_W-1:0] a_class = {1'b0, step_a_limb(step_reg)} + {2'b0, v_high};
-  wire [CLASS_W-1:0] b_class = {1'b0, step_reg[1:0]} + frac_limb_reg;
+  wire [CLASS_W-1:0] b_class = {1'b0, step_reg[1:0]} + frac_limb;
   wire [CLASS_W-1:0] step_class = b_round ? b_class : a_class;
   wire [TAG_W-1:0] tag_in;
-  reg [TAG_W-1:0] tag_pipe[0:SUM_LAT-1];
-  integer stage;
 
-  assign tag_in[TAG_ERR0] = slot_reg && !slot_extra_reg && slot_cycle_reg == {ENTRY_W{1'b0}};
-  assign tag_in[TAG_ERR1] = slot_reg && !slot_extra_reg && slot_cycle_reg == {{(ENTRY_W - 1) {1'b0}}, 1'b1};
+  assign tag_in[TAG_ERR0] = slot && !slot_extra && slot_cycle == {ENTRY_W{1'b0}};
+  assign tag_in[TAG_ERR1] = slot && !slot_extra && slot_cycle == {{(ENTRY_W - 1) {1'b0}}, 1'b1};
   assign tag_in[TAG_VER_E] = ver_first_reg;
   assign tag_in[TAG_VER_X] = ver_second_reg;
   assign tag_in[TAG_ROW] = rows_issue;
@@ -647,20 +375,48 @@ module sbd_correlator #(
   assign tag_in[TAG_INDEX-1:TAG_CLASS] = step_class;
   assign tag_in[TAG_W-1:TAG_INDEX] = row_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (stage = 0; stage < SUM_LAT; stage = stage + 1) begin
-        tag_pipe[stage] <= {TAG_W{1'b0}};
-      end
-    end else begin
-      tag_pipe[0] <= tag_in;
-      for (stage = 1; stage < SUM_LAT; stage = stage + 1) begin
-        tag_pipe[stage] <= tag_pipe[stage-1];
-      end
-    end
-  end
+  // Lanes and lane sum
+  wire [LANES*2*ACC_W-1:0] lane_rd_data;
+  wire [LANE_W-1:0] rd_lane;
+  wire [ENTRY_W-1:0] rd_entry;
+  wire rd_lane_en;
+  wire signed [SUM_W-1:0] sum_re;
+  wire signed [SUM_W-1:0] sum_im;
+  wire [TAG_W-1:0] tag_out;
 
-  wire [TAG_W-1:0] tag_out = tag_pipe[SUM_LAT-1];
+  sbd_corr_lanes #(
+      .LANES    (LANES),
+      .PART_W   (PART_W),
+      .ACC_W    (ACC_W),
+      .SLOTS    (SLOTS),
+      .LIMB_W   (LIMB_W),
+      .TAG_W    (TAG_W),
+      .TAG_DELAY(SUM_LAT)
+  ) u_lanes (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rot             (op_rot_reg),
+      .issue_file      (iss_file_reg),
+      .issue_limb      (iss_limb_reg),
+      .issue_conj      (iss_conj_reg),
+      .issue_a         (iss_a_reg),
+      .issue_b         (iss_b_reg),
+      .issue_entry     (iss_entry_reg),
+      .issue_acc       (iss_acc_reg),
+      .issue_clear     (iss_clear_reg),
+      .issue_sum       (iss_sum_reg),
+      .tag_in          (tag_in),
+      .rd_en           (rd_lane_en),
+      .rd_lane         (rd_lane),
+      .rd_entry        (rd_entry),
+      .rd_data         (lane_rd_data),
+      .sum_re          (sum_re),
+      .sum_im          (sum_im),
+      .tag_out         (tag_out),
+      .lane_write      (lane_write),
+      .lane_issue_acc  (lane_issue_acc),
+      .lane_issue_entry(lane_issue_entry)
+  );
 
   // Lane sum consumers
   wire [ACC_W-1:0] ver_e;
@@ -668,7 +424,7 @@ module sbd_correlator #(
   wire result_wr;
   wire [COL_W-1:0] result_row;
   wire [2*RES_W-1:0] result_rd_data;
-  reg result_rd_en;
+  wire result_rd_en;
 
   sbd_corr_sums #(
       .SUM_W (SUM_W),
@@ -773,7 +529,7 @@ module sbd_correlator #(
             gap_reg         <= gram_op ? GRAM_GAP : VERIFY_GAP;
             stream_done_reg <= s_pair_last;
           end
-          if (gram_op ? slot_end && slot_extra_reg : stream_done_reg && !ver_first_reg && !ver_second_reg) begin
+          if (gram_op ? slot_end && slot_extra : stream_done_reg && !ver_first_reg && !ver_second_reg) begin
             phase_reg <= PH_DRAIN;
             count_reg <= {ENTRY_W{1'b0}};
           end
@@ -822,77 +578,39 @@ module sbd_correlator #(
     end
   end
 
-  // Readback: GRAM entries and E, X in 0 .. 325, results from 384
-  localparam [1:0] SRC_ZERO = 2'd0;
-  localparam [1:0] SRC_LANE = 2'd1;
-  localparam [1:0] SRC_RESULT = 2'd2;
-  localparam [1:0] SRC_VERIFY = 2'd3;
-  localparam [ADDR_W-1:0] ADDR_EE = 9'd324;
-  localparam [ADDR_W-1:0] ADDR_EZ = 9'd325;
-  localparam [1:0] RESULT_PAGE = 2'b11;
-  localparam [ADDR_W-3:0] RESULT_COUNT = COLUMNS[ADDR_W-3:0];
-
-  reg [1:0] rd_src_reg;
-  reg [LANE_W-1:0] rd_lane_reg;
-  reg rd_x_reg;
-
-  wire rd_take = acc_rd_en && !busy_reg;
-  wire rd_verify = verify_held_reg && (acc_rd_addr == ADDR_EE || acc_rd_addr == ADDR_EZ);
-  wire rd_result = acc_rd_addr[ADDR_W-1:ADDR_W-2] == RESULT_PAGE && acc_rd_addr[ADDR_W-3:0] < RESULT_COUNT;
-
-  always @(*) begin
-    loc_addr     = acc_rd_addr;
-    rd_lane      = loc_word[LANE_W+ENTRY_W-1:ENTRY_W] + gram_rot_reg;
-    rd_entry     = loc_word[ENTRY_W-1:0];
-    rd_lane_en   = rd_take && loc_valid && !rd_verify;
-    result_rd_en = rd_take && rd_result;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_src_reg <= SRC_ZERO;
-    end else if (rd_take) begin
-      if (rd_verify) begin
-        rd_src_reg <= SRC_VERIFY;
-      end else if (loc_valid) begin
-        rd_src_reg <= SRC_LANE;
-      end else if (rd_result) begin
-        rd_src_reg <= SRC_RESULT;
-      end else begin
-        rd_src_reg <= SRC_ZERO;
-      end
-    end
-    if (rd_take) begin
-      rd_lane_reg <= rd_lane;
-      rd_x_reg    <= acc_rd_addr == ADDR_EZ;
-    end
-  end
-
-  wire [2*ACC_W-1:0] rd_entry_data = lane_rd_data[rd_lane_reg*2*ACC_W+:2*ACC_W];
-  wire [  ACC_W-1:0] rd_verify_data = rd_x_reg ? ver_x : ver_e;
-  reg  [2*RES_W-1:0] rd_data;
-
-  always @(*) begin
-    case (rd_src_reg)
-      SRC_LANE: begin
-        rd_data = {
-          {(RES_W - ACC_W) {rd_entry_data[2*ACC_W-1]}},
-          rd_entry_data[2*ACC_W-1:ACC_W],
-          {(RES_W - ACC_W) {rd_entry_data[ACC_W-1]}},
-          rd_entry_data[ACC_W-1:0]
-        };
-      end
-      SRC_RESULT: rd_data = result_rd_data;
-      SRC_VERIFY:
-      rd_data = {{RES_W{1'b0}}, {(RES_W - ACC_W) {rd_verify_data[ACC_W-1]}}, rd_verify_data};
-      default: rd_data = {2 * RES_W{1'b0}};
-    endcase
-  end
+  // Readback
+  sbd_corr_readback #(
+      .LANES  (LANES),
+      .ENTRY_W(ENTRY_W),
+      .ACC_W  (ACC_W),
+      .RES_W  (RES_W),
+      .COLUMNS(COLUMNS),
+      .ADDR_W (ADDR_W)
+  ) u_readback (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_en         (acc_rd_en),
+      .rd_addr       (acc_rd_addr),
+      .rd_data       (acc_rd_data),
+      .busy          (busy_reg),
+      .verify_held   (verify_held_reg),
+      .gram_rot      (gram_rot_reg),
+      .loc_addr      (loc_addr),
+      .loc_word      (loc_word),
+      .loc_valid     (loc_valid),
+      .lane_rd_en    (rd_lane_en),
+      .lane_rd_lane  (rd_lane),
+      .lane_rd_entry (rd_entry),
+      .lane_rd_data  (lane_rd_data),
+      .ver_e         (ver_e),
+      .ver_x         (ver_x),
+      .result_rd_en  (result_rd_en),
+      .result_rd_data(result_rd_data)
+  );
 
   assign s_pair_ready = pair_ready;
   assign vec_addr = count_reg;
   assign busy = busy_reg;
   assign done = done_reg;
-  assign acc_rd_data = rd_data;
 
 endmodule

@@ -1,5 +1,6 @@
 `include "sbd_defs.vh"
 `include "sbd_regs.vh"
+`include "sbd_regs_sel.vh"
 
 // APB4 register block with the per-chain settings, counters and interrupt.
 // We decode the address and capture the read data in the setup phase, then
@@ -83,24 +84,18 @@ module sbd_regs (
   localparam GAIN_W = `SBD_CFR_GAIN_W;
   localparam BUSY_W = EN_W * `SBD_CFR_GENS;
   localparam INC_W = $clog2(`SBD_LANES + 1);
-  localparam CNT_W = `SBD_DROP_CNT_W;
   localparam TAP_ADDR_W = $clog2(`SBD_CFR_TAPS);
   localparam PULSE_W = `SBD_CSAMPLE_W;
-  localparam SHIFT_W = `SBD_SHIFT_W;
-  localparam TAPS_W = `SBD_TABLES * 2 * `SBD_TAP_W;
-  localparam LANE_W = `SBD_COMMIT_LANE_W;
   localparam TABLE_SEL_W = $clog2(`SBD_TABLES);
   localparam ENTRY_W = `SBD_INDEX_W;
   localparam TBL_INDEX_W = TABLE_SEL_W + ENTRY_W;
   localparam HALF_W = `SBD_TABLE_WORD_W / 2;
+  localparam SHIFT_W = `SBD_SHIFT_W;
+  localparam TAPS_W = `SBD_TABLES * 2 * `SBD_TAP_W;
+  localparam LANE_W = `SBD_COMMIT_LANE_W;
   localparam BOUND_W = THR_W + 1;
   localparam BOUND_SQ_W = 2 * BOUND_W;
-  localparam BOUND_SHIFT = 4;
   localparam IRQ_W = `SBD_IRQ_W;
-  localparam BANKS = 2;
-  localparam [LANE_W-1:0] LANES = `SBD_LANES;
-  localparam STAGE1 = 0;
-  localparam STAGE2 = 1;
 
   // Global register selects
   localparam G_ID = 0;
@@ -115,39 +110,8 @@ module sbd_regs (
   localparam G_REGS = 9;
 
   // Chain register selects
-  localparam C_CFR_CTRL = 0;
-  localparam C_CFR_THR1 = 1;
-  localparam C_CFR_THR2 = 2;
-  localparam C_CFR_GAIN1 = 3;
-  localparam C_CFR_GAIN2 = 4;
-  localparam C_CFR_DROP1 = 5;
-  localparam C_CFR_DROP2 = 6;
-  localparam C_CFR_RESID = 7;
-  localparam C_ACT_CTRL = 8;
-  localparam C_ACT_TAPS = 9;
-  localparam C_ACT_STATUS = 10;
-  localparam C_COMMIT_BEAT = 11;
-  localparam C_COMMIT = 12;
-  localparam C_REGS = 13;
-
-  localparam [DATA_W-1:0] RST_ACT_CTRL = `SBD_RST_ACT_CTRL;
-
-  // Reset value of the CFR bound square, matching the reset threshold
-  localparam [THR_W-1:0] RST_THR = `SBD_RST_CFR_THR;
-  localparam [BOUND_W-1:0] RST_BOUND = {1'b0, RST_THR} +
-      {{BOUND_SHIFT + 1{1'b0}}, RST_THR[THR_W-1:BOUND_SHIFT]};
-  localparam [BOUND_SQ_W-1:0] RST_BOUND_SQ = {{BOUND_W{1'b0}}, RST_BOUND} *
-      {{BOUND_W{1'b0}}, RST_BOUND};
-
-  function automatic [CNT_W-1:0] sat_add;
-    input [CNT_W-1:0] count;
-    input [INC_W:0] increment;
-    reg [CNT_W:0] sum;
-    begin
-      sum = {1'b0, count} + {{(CNT_W - INC_W) {1'b0}}, increment};
-      sat_add = sum[CNT_W] ? {CNT_W{1'b1}} : sum[CNT_W-1:0];
-    end
-  endfunction
+  localparam C_ACT_STATUS = `SBD_CSEL_ACT_STATUS;
+  localparam C_REGS = `SBD_CSEL_W;
 
   genvar k;
   integer              i;
@@ -180,19 +144,19 @@ module sbd_regs (
   always @* begin
     offset_sel = {C_REGS{1'b0}};
     case (word_addr[OFFSET_W-1:0])
-      `SBD_REG_CFR_CTRL:    offset_sel[C_CFR_CTRL] = 1'b1;
-      `SBD_REG_CFR_THR1:    offset_sel[C_CFR_THR1] = 1'b1;
-      `SBD_REG_CFR_THR2:    offset_sel[C_CFR_THR2] = 1'b1;
-      `SBD_REG_CFR_GAIN1:   offset_sel[C_CFR_GAIN1] = 1'b1;
-      `SBD_REG_CFR_GAIN2:   offset_sel[C_CFR_GAIN2] = 1'b1;
-      `SBD_REG_CFR_DROP1:   offset_sel[C_CFR_DROP1] = 1'b1;
-      `SBD_REG_CFR_DROP2:   offset_sel[C_CFR_DROP2] = 1'b1;
-      `SBD_REG_CFR_RESID:   offset_sel[C_CFR_RESID] = 1'b1;
-      `SBD_REG_ACT_CTRL:    offset_sel[C_ACT_CTRL] = 1'b1;
-      `SBD_REG_ACT_TAPS:    offset_sel[C_ACT_TAPS] = 1'b1;
-      `SBD_REG_ACT_STATUS:  offset_sel[C_ACT_STATUS] = 1'b1;
-      `SBD_REG_COMMIT_BEAT: offset_sel[C_COMMIT_BEAT] = 1'b1;
-      `SBD_REG_COMMIT:      offset_sel[C_COMMIT] = 1'b1;
+      `SBD_REG_CFR_CTRL:    offset_sel[`SBD_CSEL_CFR_CTRL] = 1'b1;
+      `SBD_REG_CFR_THR1:    offset_sel[`SBD_CSEL_CFR_THR1] = 1'b1;
+      `SBD_REG_CFR_THR2:    offset_sel[`SBD_CSEL_CFR_THR2] = 1'b1;
+      `SBD_REG_CFR_GAIN1:   offset_sel[`SBD_CSEL_CFR_GAIN1] = 1'b1;
+      `SBD_REG_CFR_GAIN2:   offset_sel[`SBD_CSEL_CFR_GAIN2] = 1'b1;
+      `SBD_REG_CFR_DROP1:   offset_sel[`SBD_CSEL_CFR_DROP1] = 1'b1;
+      `SBD_REG_CFR_DROP2:   offset_sel[`SBD_CSEL_CFR_DROP2] = 1'b1;
+      `SBD_REG_CFR_RESID:   offset_sel[`SBD_CSEL_CFR_RESID] = 1'b1;
+      `SBD_REG_ACT_CTRL:    offset_sel[`SBD_CSEL_ACT_CTRL] = 1'b1;
+      `SBD_REG_ACT_TAPS:    offset_sel[`SBD_CSEL_ACT_TAPS] = 1'b1;
+      `SBD_REG_ACT_STATUS:  offset_sel[`SBD_CSEL_ACT_STATUS] = 1'b1;
+      `SBD_REG_COMMIT_BEAT: offset_sel[`SBD_CSEL_COMMIT_BEAT] = 1'b1;
+      `SBD_REG_COMMIT:      offset_sel[`SBD_CSEL_COMMIT] = 1'b1;
       default:              ;
     endcase
   end
@@ -367,213 +331,45 @@ module sbd_regs (
 
   generate
     for (k = 0; k < CH; k = k + 1) begin : g_chain
-      reg [EN_W-1:0] enable_reg;
-      reg [WIN_W-1:0] win_reg;
-      reg [THR_W-1:0] thr1_reg;
-      reg [THR_W-1:0] thr2_reg;
-      reg [GAIN_W-1:0] gain1_reg;
-      reg [GAIN_W-1:0] gain2_reg;
-      reg [CNT_W-1:0] drop1_reg;
-      reg [CNT_W-1:0] drop2_reg;
-      reg [CNT_W-1:0] resid_reg;
-      reg bypass_reg;
-      reg [SHIFT_W-1:0] shift_reg;
-      reg [TAPS_W-1:0] taps_reg;
-      reg [`SBD_BEAT_CNT_W-1:0] commit_beat_reg;
-      reg commit_req_reg;
-      reg commit_held_reg;
-      reg [`SBD_BEAT_CNT_W-1:0] req_beat_reg;
-      reg [LANE_W-1:0] req_lane_reg;
-      reg [BANKS-1:0] loaded_reg;
-      reg [BANKS-1:0] loaded_next;
-      reg [BOUND_W-1:0] bound_reg;
-      reg [BOUND_SQ_W-1:0] bound_sq_reg;
-      reg [DATA_W-1:0] rdata;
-
-      wire [C_REGS-1:0] wr = chain_reg_wr & {C_REGS{chain_sel_reg[k]}};
-      wire [C_REGS-1:0] sel = chain_reg_sel_reg & {C_REGS{chain_sel_reg[k]}};
-
-      wire [EN_W-1:0] wr_enable = wdata_reg[`SBD_CFR_CTRL_EN_LSB+:EN_W];
-      wire [WIN_W-1:0] wr_win = wdata_reg[`SBD_CFR_CTRL_WIN_LSB+:WIN_W];
-      wire wr_bypass = wdata_reg[`SBD_ACT_CTRL_BYPASS];
-      wire [SHIFT_W-1:0] wr_shift = wdata_reg[`SBD_ACT_CTRL_SHIFT_LSB+:SHIFT_W];
-      wire [LANE_W-1:0] wr_lane = wdata_reg[LANE_W-1:0];
-
-      wire [INC_W-1:0] drop1_in = drop1_inc[k*INC_W+:INC_W];
-      wire [INC_W-1:0] drop2_in = drop2_inc[k*INC_W+:INC_W];
-      wire [INC_W-1:0] resid_in = resid_inc[k*INC_W+:INC_W];
-
-      // Access rules
-      wire win_change = wr_win != win_reg;
-      wire shift_change = wr_shift != shift_reg;
-      wire bypass_clear = bypass_reg & ~wr_bypass;
-      wire active_loaded = loaded_reg[active_bank[k]];
-
-      wire ctrl_err = sel[C_CFR_CTRL] & win_change & ((|enable_reg) | (|wr_enable));
-      wire stage1_err = (sel[C_CFR_THR1] | sel[C_CFR_GAIN1]) & enable_reg[STAGE1];
-      wire stage2_err = (sel[C_CFR_THR2] | sel[C_CFR_GAIN2]) & enable_reg[STAGE2];
-      wire taps_err = sel[C_ACT_TAPS] & (~bypass_reg | owned[k]);
-      wire shift_err = shift_change & (~(bypass_reg & wr_bypass) | owned[k]);
-      wire bypass_err = bypass_clear & ~active_loaded;
-      wire act_err = sel[C_ACT_CTRL] & (shift_err | bypass_err);
-      wire commit_err = sel[C_COMMIT] & (commit_busy[k] | commit_lock[k] | (wr_lane >= LANES));
-
-      assign chain_rule_err[k] = ctrl_err | stage1_err | stage2_err | taps_err | act_err |
-          commit_err;
-      assign pulse_locked[k] = (|enable_reg) | (|gen_busy[k*BUSY_W+:BUSY_W]);
-
-      // Settings
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          enable_reg      <= {EN_W{1'b0}};
-          win_reg         <= {WIN_W{1'b0}};
-          thr1_reg        <= `SBD_RST_CFR_THR;
-          thr2_reg        <= `SBD_RST_CFR_THR;
-          gain1_reg       <= `SBD_CFR_GAIN_UNITY;
-          gain2_reg       <= `SBD_CFR_GAIN_UNITY;
-          bypass_reg      <= RST_ACT_CTRL[`SBD_ACT_CTRL_BYPASS];
-          shift_reg       <= RST_ACT_CTRL[`SBD_ACT_CTRL_SHIFT_LSB+:SHIFT_W];
-          taps_reg        <= `SBD_RST_ACT_TAPS;
-          commit_beat_reg <= {`SBD_BEAT_CNT_W{1'b0}};
-        end else begin
-          if (wr[C_CFR_CTRL]) begin
-            enable_reg <= wr_enable;
-            win_reg    <= wr_win;
-          end
-          if (wr[C_CFR_THR1]) begin
-            thr1_reg <= wdata_reg[THR_W-1:0];
-          end
-          if (wr[C_CFR_THR2]) begin
-            thr2_reg <= wdata_reg[THR_W-1:0];
-          end
-          if (wr[C_CFR_GAIN1]) begin
-            gain1_reg <= wdata_reg[GAIN_W-1:0];
-          end
-          if (wr[C_CFR_GAIN2]) begin
-            gain2_reg <= wdata_reg[GAIN_W-1:0];
-          end
-          if (wr[C_ACT_CTRL]) begin
-            bypass_reg <= wr_bypass;
-            shift_reg  <= wr_shift;
-          end else if (init_done[k]) begin
-            bypass_reg <= 1'b0;
-          end
-          if (wr[C_ACT_TAPS]) begin
-            taps_reg <= wdata_reg[TAPS_W-1:0];
-          end
-          if (wr[C_COMMIT_BEAT]) begin
-            commit_beat_reg <= wdata_reg[`SBD_BEAT_CNT_W-1:0];
-          end
-        end
-      end
-
-      // Bank loaded flags
-      always @* begin
-        loaded_next = loaded_reg;
-        if (wr[C_ACT_TAPS] | (wr[C_ACT_CTRL] & shift_change)) begin
-          loaded_next = {BANKS{1'b0}};
-        end
-        if (tbl_store[k] | engine_tbl_wr_en[k]) begin
-          loaded_next[~active_bank[k]] = 1'b1;
-        end
-        if (init_done[k]) begin
-          loaded_next = {BANKS{1'b1}};
-        end
-      end
-
-      // Commit request. A software commit that arrives while the engine
-      // captures this chain is held until the capture window has closed, so
-      // no swap lands inside a capture.
-      wire commit_release = commit_held_reg & ~capture_window[k];
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          commit_req_reg  <= 1'b0;
-          commit_held_reg <= 1'b0;
-          req_beat_reg    <= {`SBD_BEAT_CNT_W{1'b0}};
-          req_lane_reg    <= {LANE_W{1'b0}};
-        end else begin
-          commit_req_reg <= (wr[C_COMMIT] & ~capture_window[k]) | commit_release;
-          commit_held_reg <= (wr[C_COMMIT] & capture_window[k]) | (commit_held_reg & ~commit_release);
-          if (wr[C_COMMIT]) begin
-            req_beat_reg <= commit_beat_reg;
-            req_lane_reg <= wr_lane;
-          end
-        end
-      end
-
-      assign commit_busy[k] = commit_pending[k] | commit_held_reg;
-
-      // Commit request, counters and CFR bound
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          loaded_reg   <= {BANKS{1'b0}};
-          drop1_reg    <= {CNT_W{1'b0}};
-          drop2_reg    <= {CNT_W{1'b0}};
-          resid_reg    <= {CNT_W{1'b0}};
-          bound_reg    <= RST_BOUND;
-          bound_sq_reg <= RST_BOUND_SQ;
-        end else begin
-          loaded_reg <= loaded_next;
-          drop1_reg <= sat_add(wr[C_CFR_DROP1] ? {CNT_W{1'b0}} : drop1_reg, {1'b0, drop1_in});
-          drop2_reg <= sat_add(
-              wr[C_CFR_DROP2] ? {CNT_W{1'b0}} : drop2_reg, {1'b0, drop2_in} + {1'b0, resid_in}
-          );
-          resid_reg <= sat_add(wr[C_CFR_RESID] ? {CNT_W{1'b0}} : resid_reg, {1'b0, resid_in});
-          bound_reg <= {1'b0, thr2_reg} + {{BOUND_SHIFT + 1{1'b0}}, thr2_reg[THR_W-1:BOUND_SHIFT]};
-          bound_sq_reg <= bound_reg * bound_reg;
-        end
-      end
-
-      assign drop_event[k]  = (|drop1_in) | (|drop2_in);
-      assign resid_event[k] = |resid_in;
-
-      // Read data
-      always @* begin
-        rdata = {DATA_W{1'b0}};
-        case (1'b1)
-          offset_sel[C_CFR_CTRL]: begin
-            rdata[`SBD_CFR_CTRL_EN_LSB+:EN_W]   = enable_reg;
-            rdata[`SBD_CFR_CTRL_WIN_LSB+:WIN_W] = win_reg;
-          end
-          offset_sel[C_CFR_THR1]:    rdata[THR_W-1:0] = thr1_reg;
-          offset_sel[C_CFR_THR2]:    rdata[THR_W-1:0] = thr2_reg;
-          offset_sel[C_CFR_GAIN1]:   rdata[GAIN_W-1:0] = gain1_reg;
-          offset_sel[C_CFR_GAIN2]:   rdata[GAIN_W-1:0] = gain2_reg;
-          offset_sel[C_CFR_DROP1]:   rdata = drop1_reg;
-          offset_sel[C_CFR_DROP2]:   rdata = drop2_reg;
-          offset_sel[C_CFR_RESID]:   rdata = resid_reg;
-          offset_sel[C_ACT_CTRL]: begin
-            rdata[`SBD_ACT_CTRL_BYPASS]             = bypass_reg;
-            rdata[`SBD_ACT_CTRL_SHIFT_LSB+:SHIFT_W] = shift_reg;
-          end
-          offset_sel[C_ACT_TAPS]:    rdata[TAPS_W-1:0] = taps_reg;
-          offset_sel[C_ACT_STATUS]: begin
-            rdata[`SBD_ACT_STATUS_BANK]              = active_bank[k];
-            rdata[`SBD_ACT_STATUS_PENDING]           = commit_busy[k];
-            rdata[`SBD_ACT_STATUS_LOADED_LSB+:BANKS] = loaded_reg;
-          end
-          offset_sel[C_COMMIT_BEAT]: rdata = commit_beat_reg;
-          default:                   ;
-        endcase
-      end
-
-      assign chain_rdata[k*DATA_W+:DATA_W] = chain_sel[k] ? rdata : {DATA_W{1'b0}};
-
-      // Outputs
-      assign cfr_enable[k*EN_W+:EN_W] = enable_reg;
-      assign cfr_win[k*WIN_W+:WIN_W] = win_reg;
-      assign cfr_thr1[k*THR_W+:THR_W] = thr1_reg;
-      assign cfr_thr2[k*THR_W+:THR_W] = thr2_reg;
-      assign cfr_gain1[k*GAIN_W+:GAIN_W] = gain1_reg;
-      assign cfr_gain2[k*GAIN_W+:GAIN_W] = gain2_reg;
-      assign act_bypass[k] = bypass_reg;
-      assign act_shift[k*SHIFT_W+:SHIFT_W] = shift_reg;
-      assign act_taps[k*TAPS_W+:TAPS_W] = taps_reg;
-      assign commit_req[k] = commit_req_reg;
-      assign commit_beat[k*`SBD_BEAT_CNT_W+:`SBD_BEAT_CNT_W] = req_beat_reg;
-      assign commit_lane[k*LANE_W+:LANE_W] = req_lane_reg;
-      assign resid_bound_sq[k*BOUND_SQ_W+:BOUND_SQ_W] = bound_sq_reg;
+      sbd_regs_chain u_chain (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .wr            (chain_reg_wr & {C_REGS{chain_sel_reg[k]}}),
+          .sel           (chain_reg_sel_reg & {C_REGS{chain_sel_reg[k]}}),
+          .wdata         (wdata_reg),
+          .rule_err      (chain_rule_err[k]),
+          .read_hit      (chain_sel[k]),
+          .read_sel      (offset_sel),
+          .read_data     (chain_rdata[k*DATA_W+:DATA_W]),
+          .gen_busy      (gen_busy[k*BUSY_W+:BUSY_W]),
+          .pulse_locked  (pulse_locked[k]),
+          .drop1_inc     (drop1_inc[k*INC_W+:INC_W]),
+          .drop2_inc     (drop2_inc[k*INC_W+:INC_W]),
+          .resid_inc     (resid_inc[k*INC_W+:INC_W]),
+          .drop_event    (drop_event[k]),
+          .resid_event   (resid_event[k]),
+          .active_bank   (active_bank[k]),
+          .commit_pending(commit_pending[k]),
+          .owned         (owned[k]),
+          .commit_lock   (commit_lock[k]),
+          .capture_window(capture_window[k]),
+          .table_write   (tbl_store[k] | engine_tbl_wr_en[k]),
+          .init_done     (init_done[k]),
+          .cfr_enable    (cfr_enable[k*EN_W+:EN_W]),
+          .cfr_win       (cfr_win[k*WIN_W+:WIN_W]),
+          .cfr_thr1      (cfr_thr1[k*THR_W+:THR_W]),
+          .cfr_thr2      (cfr_thr2[k*THR_W+:THR_W]),
+          .cfr_gain1     (cfr_gain1[k*GAIN_W+:GAIN_W]),
+          .cfr_gain2     (cfr_gain2[k*GAIN_W+:GAIN_W]),
+          .act_bypass    (act_bypass[k]),
+          .act_shift     (act_shift[k*SHIFT_W+:SHIFT_W]),
+          .act_taps      (act_taps[k*TAPS_W+:TAPS_W]),
+          .commit_req    (commit_req[k]),
+          .commit_beat   (commit_beat[k*`SBD_BEAT_CNT_W+:`SBD_BEAT_CNT_W]),
+          .commit_lane   (commit_lane[k*LANE_W+:LANE_W]),
+          .commit_busy   (commit_busy[k]),
+          .resid_bound_sq(resid_bound_sq[k*BOUND_SQ_W+:BOUND_SQ_W])
+      );
     end
   endgenerate
 

@@ -78,8 +78,6 @@ module sbd_sequencer (
   localparam STEP_W = `SBD_SEQ_STEP_W;
   localparam TRIES_W = `SBD_RETRY_TRIES_W;
   localparam TIMER_W = 16;
-  localparam SUM_W = `SBD_VERIFY_SUM_W;
-  localparam CYCLE_W = 32;
   localparam STATE_W = 5;
 
   // A swap has passed the actuator output this many cycles after its pending flag fell
@@ -189,15 +187,6 @@ module sbd_sequencer (
   reg [TIMER_W-1:0] timer_reg;
   reg [TRIES_W-1:0] tries_left_reg;
   reg [CHAIN_W-1:0] obs_sel_reg;
-  reg [CH-1:0] skipped_round_reg;
-  reg [CH-1:0] skipped_last_reg;
-  reg [CYCLE_W-1:0] count_reg;
-  reg [CYCLE_W-1:0] iter_cycles_reg;
-  reg [SUM_W-1:0] e_old_reg;
-  reg [SUM_W-1:0] x_old_reg;
-  reg [SUM_W-1:0] e_new_reg;
-  reg [SUM_W-1:0] x_new_reg;
-  reg [`SBD_BEAT_CNT_W-1:0] commit_point_reg;
 
   wire [CH-1:0] chain_onehot = {{(CH - 1) {1'b0}}, 1'b1} << chain_reg;
   wire chain_pending = act_pending[chain_reg];
@@ -399,27 +388,22 @@ module sbd_sequencer (
   // State and control registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg         <= ST_IDLE;
-      entered_reg       <= 1'b0;
-      phase_reg         <= PHASE_MAIN;
-      chain_reg         <= {CHAIN_W{1'b0}};
-      single_reg        <= 1'b0;
-      stop_reg          <= 1'b0;
-      committed_reg     <= 1'b0;
-      completed_reg     <= 1'b0;
-      rolled_reg        <= 1'b0;
-      timer_reg         <= {TIMER_W{1'b0}};
-      tries_left_reg    <= {TRIES_W{1'b0}};
-      obs_sel_reg       <= {CHAIN_W{1'b0}};
-      skipped_round_reg <= {CH{1'b0}};
-      skipped_last_reg  <= {CH{1'b0}};
-      count_reg         <= {CYCLE_W{1'b0}};
-      iter_cycles_reg   <= {CYCLE_W{1'b0}};
+      state_reg      <= ST_IDLE;
+      entered_reg    <= 1'b0;
+      phase_reg      <= PHASE_MAIN;
+      chain_reg      <= {CHAIN_W{1'b0}};
+      single_reg     <= 1'b0;
+      stop_reg       <= 1'b0;
+      committed_reg  <= 1'b0;
+      completed_reg  <= 1'b0;
+      rolled_reg     <= 1'b0;
+      timer_reg      <= {TIMER_W{1'b0}};
+      tries_left_reg <= {TRIES_W{1'b0}};
+      obs_sel_reg    <= {CHAIN_W{1'b0}};
     end else begin
       state_reg   <= state_next;
       phase_reg   <= phase_next;
       entered_reg <= state_next != state_reg || phase_next != phase_reg;
-      count_reg   <= count_reg + 1'b1;
 
       if (cmd_stop && state_reg != ST_IDLE && step_of(state_reg, phase_reg) != `SBD_STEP_INIT) begin
         stop_reg <= 1'b1;
@@ -439,7 +423,6 @@ module sbd_sequencer (
 
       // Step timers: settle, quiet, hold-off
       if (state_next == ST_SELECT && state_reg != ST_SELECT) begin
-        count_reg     <= {CYCLE_W{1'b0}};
         committed_reg <= 1'b0;
         completed_reg <= 1'b0;
         rolled_reg    <= 1'b0;
@@ -486,78 +469,37 @@ module sbd_sequencer (
         rolled_reg    <= 1'b1;
       end
 
-      // Chain and skip record at the end of an iteration
-      if (cap_gave_up) begin
-        skipped_round_reg[chain_reg] <= 1'b1;
-      end
+      // Chain at the end of an iteration
       if (finishing) begin
         chain_reg  <= chain_next;
         single_reg <= single_next;
-        if (round_end) begin
-          skipped_last_reg  <= skipped_round_reg;
-          skipped_round_reg <= {CH{1'b0}};
-        end
-        if (completed_reg) begin
-          iter_cycles_reg <= count_reg;
-        end
       end
     end
   end
 
-  // Verify sums
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      e_old_reg <= {SUM_W{1'b0}};
-      x_old_reg <= {SUM_W{1'b0}};
-      e_new_reg <= {SUM_W{1'b0}};
-      x_new_reg <= {SUM_W{1'b0}};
-    end else begin
-      if (state_reg == ST_VERIFY_X) begin
-        if (phase_reg == PHASE_BEFORE) begin
-          e_old_reg <= acc_rd_data[SUM_W-1:0];
-        end else begin
-          e_new_reg <= acc_rd_data[SUM_W-1:0];
-        end
-      end
-      if (state_reg == ST_VERIFY_SUMS) begin
-        if (phase_reg == PHASE_BEFORE) begin
-          x_old_reg <= acc_rd_data[SUM_W-1:0];
-        end else begin
-          x_new_reg <= acc_rd_data[SUM_W-1:0];
-        end
-      end
-    end
-  end
-
-  wire unused_acc = &{1'b0, acc_rd_data[`SBD_ACC_DATA_W-1:SUM_W]};
-
-  // Decision
-  wire compare_busy;
-
-  sbd_verify_compare u_compare (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (state_reg == ST_DECIDE && entered_reg && !rolled_reg),
-      .e_old   (e_old_reg),
-      .x_old   (x_old_reg),
-      .e_new   (e_new_reg),
-      .x_new   (x_new_reg),
-      .margin  (verify_margin),
-      .busy    (compare_busy),
-      .done    (compare_done),
-      .rollback(compare_rollback)
+  // Verify sums, decision, iteration record and swap point
+  sbd_sequencer_record u_record (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .read_e          (state_reg == ST_VERIFY_X),
+      .read_x          (state_reg == ST_VERIFY_SUMS),
+      .before_swap     (phase_reg == PHASE_BEFORE),
+      .acc_rd_data     (acc_rd_data),
+      .compare_start   (state_reg == ST_DECIDE && entered_reg && !rolled_reg),
+      .verify_margin   (verify_margin),
+      .compare_done    (compare_done),
+      .compare_rollback(compare_rollback),
+      .iteration_start (state_next == ST_SELECT && state_reg != ST_SELECT),
+      .iteration_end   (finishing && completed_reg),
+      .iter_cycles     (iter_cycles),
+      .chain           (chain_reg),
+      .gave_up         (cap_gave_up),
+      .round_end       (finishing && round_end),
+      .skipped         (skipped),
+      .beat_count      (beat_count),
+      .commit_lead     (commit_lead),
+      .commit_beat     (commit_beat)
   );
-
-  wire unused_compare = &{1'b0, compare_busy};
-
-  // Swap point, a cycle ahead so that it is the counter plus the lead in the request cycle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      commit_point_reg <= {`SBD_BEAT_CNT_W{1'b0}};
-    end else begin
-      commit_point_reg <= beat_count + {{(`SBD_BEAT_CNT_W - 9) {1'b0}}, commit_lead} + 1'b1;
-    end
-  end
 
   // Unit starts, in the first cycle of their state
   wire swap_now = entered_reg &&
@@ -579,7 +521,6 @@ module sbd_sequencer (
   assign gen_start    = (state_reg == ST_GEN || state_reg == ST_INIT_GEN) && entered_reg;
   assign gen_current  = step_of(state_reg, phase_reg) == `SBD_STEP_INIT;
   assign commit_req   = swap_now ? chain_onehot : {CH{1'b0}};
-  assign commit_beat  = commit_point_reg;
   assign coef_commit  = state_reg == ST_SWAP && entered_reg;
   assign coef_restore = state_reg == ST_ROLL_SWAP && entered_reg;
   assign init_done    = state_reg == ST_INIT_END ? chain_onehot : {CH{1'b0}};
@@ -596,8 +537,6 @@ module sbd_sequencer (
   assign chain            = chain_reg;
   assign busy             = in_iteration;
   assign stop_pending     = stop_reg;
-  assign skipped          = skipped_last_reg;
-  assign iter_cycles      = iter_cycles_reg;
   assign owned            = in_iteration ? chain_onehot : {CH{1'b0}};
   assign commit_lock      = locked ? chain_onehot : {CH{1'b0}};
   assign capture_window   = window ? chain_onehot : {CH{1'b0}};
