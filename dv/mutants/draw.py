@@ -87,7 +87,7 @@ def main():
             existing = [line.rstrip("\n").split("\t") for line in handle
                         if line.strip() and not line.startswith("#") and not line.startswith("id\t")]
     taken = {(row[1], row[2]) for row in existing}
-    next_id = len(existing) + 1
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
 
     pool = [row for row in candidates(args.files) if (row[0], str(row[1])) not in taken]
     new_rows = []

@@ -76,6 +76,8 @@ def run_one(row):
         return prove_equivalent(copy, name)
     if kind == "unit":
         command = [sys.executable, f"dv/unit/{name}/run.py"]
+    elif kind == "loop":
+        command = [sys.executable, "dv/tests/loop_cases.py", "--only", name]
     else:
         command = [sys.executable, "dv/tests/run.py", "--only", name]
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
