@@ -11,8 +11,7 @@ commit decides whether the new tables stay or are rolled back.
 
 This document specifies the engine exactly where a test compares bits
 (capture buffers, accumulators, table contents) and by tolerance where it
-does not (alignment estimates, the solver). The engine is being built, and
-the README lists which parts run today.
+does not (alignment estimates, the solver).
 
 Iteration
 ---------
@@ -244,6 +243,13 @@ agrees with the unloaded float64 solution to -60 dB for condition numbers up
 to 1e6. The refinement stops early when ``r^H·z`` has fallen below
 ``REFINE_THRESHOLD·2^-32`` times its value at ``x0``. A diagonal entry of ``A``
 that is zero or negative before loading counts as a pivot failure.
+
+Note that the Gram matrix of a real capture can be far worse conditioned
+than 1e6 (about 2e9 unscaled on the bench PA with the reset tap set). The
+loaded first solve is then a regularised solution, and the refinement moves
+towards the much larger unloaded one, so ``UNREFINED_ERR`` reads close to
+one although both solutions remove nearly the same error energy. It is a
+measure of the solver, not of the health of the loop.
 
 Table generator
 ---------------

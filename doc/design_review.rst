@@ -23,21 +23,24 @@ the case names of ``make test``.
      - The lowest table on a data tap uses orders 0 to 2 and the others 1 to
        3. A repeated ``(m, l)`` pair is masked. Model, basis and table
        generator share the rule.
-     - Not built yet (correlation engine and solver).
+     - ``adapt_tap_sets`` (three tables on one data tap and a masked pair),
+       the correlator unit bench tap sets, and ``loop_adapt``, whose reset
+       tap set puts two tables on every data tap.
    * - At condition number 1e6 an 18-bit factor shrinks the error of plain
        refinement by only 0.74 to 0.87 a step, so about 50 solves would be
        needed.
      - Target missed
      - Conjugate gradient on the exact system, preconditioned by the narrow
        factor, with exact residuals and products from the correlation engine.
-     - Not built yet (solver accuracy sweep).
+     - ``unit_solver`` (condition numbers 1e2, 1e4 and 1e6 and the review
+       matrix, refined and unrefined errors) and ``adapt_solution``.
    * - Table index points ignored the index shift, so with shift 1 entry 32
        was evaluated at 0.5 instead of 0.25.
      - Data corruption
      - Index points follow the shift, ``u_i = i·2^(-6-s)``, from a ROM of
        ``sqrt(i/64)`` and ``sqrt(i/128)``.
-     - Not built yet (table generator). The actuator side of the rule is in
-       ``dir_act_edges``.
+     - ``unit_tablegen`` for every shift, ``adapt_tap_sets`` with shift 1,
+       and ``loop_adapt``, where one chain runs with shift 1.
    * - The CORDIC gain was not compensated, so a peak at 1.2T was cancelled
        eightfold.
      - Targets missed
@@ -49,14 +52,15 @@ the case names of ``make test``.
      - Data corruption
      - Software and the engine write only the shadow bank, and swaps happen
        at a named point.
-     - ``dir_table_traffic`` and the bank checker. Initialise itself is not
-       built yet.
+     - ``dir_table_traffic`` and the bank checker, and ``loop_adapt``, where
+       one chain is initialised by the engine in traffic.
    * - A stop during generate left the current coefficients ahead of the
        tables, so a later rollback restored a vector that never ran.
      - Data corruption
      - The damped update goes to a pending vector that becomes current only
        when its swap is requested.
-     - Not built yet (sequencer).
+     - Implemented in the sequencer and coefficient store. The stop in every
+       step is not tested yet.
    * - Two overlapping stage 2 pulses can leave a sample 0.9 dB above the
        threshold with nothing counted.
      - Invariant untestable
@@ -66,11 +70,12 @@ the case names of ``make test``.
    * - ``U^H e`` was formed one sample later than the Gram window.
      - Bit-exactness lost
      - The error pipeline is primed one sample early.
-     - Not built yet (accumulator test).
+     - ``adapt_accumulators``, bit-exact at the top level, and the correlator
+       unit bench.
    * - The coefficient store was one 6,912-bit array, which the flow refuses.
      - Flow failure
      - One 1,728-bit array per chain.
-     - Not built yet (``make synth`` of the full block).
+     - ``make elab``. The full block has not been synthesized yet.
    * - The CFR main path was estimated at 45 beats but needs about 52.
      - Memory sizing
      - The stage latency is fixed at 68 cycles with 64-beat delay lines.
@@ -80,7 +85,8 @@ the case names of ``make test``.
      - Data corruption
      - Verify captures the actuator input ``x`` before and after the commit
        and compares ``sum |y' - x|^2`` against it.
-     - Not built yet (verify).
+     - Implemented in the sequencer and verify compare. The directed case
+       with a clamping gain limit is not written yet.
    * - Taps or the index shift changed during an iteration, so the tables of
        both banks no longer matched the indices.
      - Data corruption
@@ -99,4 +105,4 @@ the case names of ``make test``.
      - ``COMMIT`` swaps at a named point, and bypass cannot be cleared before
        a loaded bank is active.
      - ``dir_bank_swap``, ``dir_bypass_switch``. The hold of a commit during a
-       capture is not built yet.
+       capture is implemented, but its directed case is not written yet.
