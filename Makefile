@@ -42,6 +42,7 @@ synth:
 
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/coverage.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point coverage of the RTL over the top-level cases and unit benches."""
+"""Line, branch and cover-point coverage of the RTL over the top-level, loop and unit tests."""
 import argparse
 import collections
 import fnmatch
@@ -24,7 +24,7 @@ BIN = os.path.join(COV, "bin")
 COVER_SV = os.path.join(SHADOW, "dv", "checkers", "sbd_cover.sv")
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
 BOUND = {"sbd_actuator.v", "sbd_cfr_search.v", "sbd_capture.v", "sbd_sequencer.v"}
-UNITS = [name for name in run.SUITES if name.startswith("unit_")]
+UNITS = [name for name in run.SUITES if name.startswith(("unit_", "loop_"))]
 TARGET = 90.0
 
 
@@ -38,12 +38,18 @@ def verilator(real, args):
     sources = {os.path.basename(arg) for arg in args}
     if "sbd_cover.sv" not in sources and sources & BOUND:
         args = args + [COVER_SV]
-    code = subprocess.call([real, "--coverage-line", "--coverage-user"] + args)
-    if code or "--binary" not in args:
-        return code
+    if "--binary" not in args:
+        return subprocess.call([real, "--coverage-line", "--coverage-user"] + args)
     mdir = args[args.index("--Mdir") + 1] if "--Mdir" in args else "obj_dir"
     name = args[args.index("-o") + 1] if "-o" in args else "V" + args[args.index("--top-module") + 1]
     binary = os.path.join(mdir, name)
+
+    # Put the last binary back first, or an up-to-date build leaves the shim in its place
+    if os.path.exists(binary + ".bin"):
+        os.replace(binary + ".bin", binary)
+    code = subprocess.call([real, "--coverage-line", "--coverage-user"] + args)
+    if code:
+        return code
     os.replace(binary, binary + ".bin")
     with open(binary, "w") as handle:
         handle.write('#!/bin/sh\nexec "$0.bin" "$@" '
@@ -105,8 +111,10 @@ def run_all(jobs, patterns):
                         failures[name] = error
     known = run.known_failures()
     for name in units + list(cases):
-        verdict = "XFAIL" if name in failures and name in known else "FAIL" if name in failures else "PASS"
-        print(f"{verdict} {name} {failures.get(name, '')}".rstrip())
+        if name not in failures:
+            print(f"PASS {name}")
+        else:
+            print(f"{'XFAIL' if name in known else 'FAIL'} {name} {failures[name]}")
     return sum(name not in known for name in failures)
 
 
@@ -155,9 +163,8 @@ def report():
     subprocess.run(["verilator_coverage", "--write-info", info, merged], check=True,
                    stdout=subprocess.DEVNULL)
 
-    # Line and branch points per RTL file, summed over instances and runs
-    lines = collections.defaultdict(lambda: collections.Counter())
-    branches = collections.defaultdict(lambda: collections.Counter())
+    # Lines per RTL file from the info file, summed over instances and runs
+    lines = collections.defaultdict(collections.Counter)
     path = None
     with open(info) as handle:
         for record in handle:
@@ -167,9 +174,22 @@ def report():
             elif path and kind == "DA":
                 number, count = value.split(",")[:2]
                 lines[path][int(number)] += int(count)
-            elif path and kind == "BRDA":
-                number, block, branch, count = value.split(",")
-                branches[path][(int(number), block, branch)] += 0 if count == "-" else int(count)
+
+    # Branches and cover points from the data file. The info file repeats a
+    # branch on every line of its span, once per build, so it is not used here.
+    branches = collections.defaultdict(collections.Counter)
+    user = collections.Counter()
+    with open(merged) as handle:
+        for record in handle:
+            if not record.startswith("C '"):
+                continue
+            key, count = record.rsplit(" ", 1)
+            fields = dict(part.split("\x02", 1) for part in key.split("'")[1].split("\x01")[1:])
+            path = rtl_path(fields["f"])
+            if fields["t"] == "branch" and path:
+                branches[path][(int(fields["l"]), fields["n"], fields["o"])] += int(count)
+            elif fields["t"] == "user":
+                user[f"{fields['page'].split('/', 1)[1]}.{fields['o']}"] += int(count)
 
     rules = exclusions()
     totals = collections.Counter()
@@ -196,6 +216,7 @@ def report():
         for path, numbers in missed.items():
             if numbers:
                 handle.write(f"{path} {spans(numbers)}\n")
+    print("missed lines are listed in build/cov/missed_lines.txt")
 
     # Cover points of sbd_cover.sv, summed over instances. A point that no
     # build holds counts as missed, because a bind to a renamed module is silent.
@@ -204,12 +225,7 @@ def report():
         for module, body in re.findall(r"^module (\w+)(.*?)^endmodule", handle.read(), re.M | re.S):
             for name in re.findall(r"^\s*(c_\w+)\s*:\s*cover property", body, re.M):
                 points[f"{module}.{name}"] = 0
-    with open(merged) as handle:
-        for record in handle:
-            if "\x01t\x02user" in record:
-                fields = dict(part.split("\x02", 1) for part in record.split("'")[1].split("\x01")[1:])
-                module = fields["page"].split("/", 1)[1]
-                points[f"{module}.{fields['o']}"] += int(record.rsplit(" ", 1)[1])
+    points.update(user)
     for name in sorted(points):
         print(f"{'HIT ' if points[name] else 'MISS'} {name} {points[name]}")
     cover_ok = bool(points) and all(points.values())

@@ -49,7 +49,9 @@ REG_MEM_DATA = 0x0D4
 REG_GAIN_LIMIT = 0x34
 MEM_CURRENT = 3
 SEQ_CONTINUOUS = 2
-SEQ_START, SEQ_STOP = 1, 2
+SEQ_START, SEQ_STOP, SEQ_INIT = 1, 2, 4
+INIT_CHAIN = 2
+SHIFT_CHAIN = 3
 SEQ_BUSY = 1 << 8
 IRQ_ENGINE = 0x1F << 16
 IRQ_NAMES = ("ITER_DONE", "ROLLBACK", "SKIPPED", "PIVOT_FAIL", "ALIGN_FAIL")
@@ -157,16 +159,27 @@ def adapt_script():
     script = Script()
     setup_chains(script)
 
-    # Identity tables in both banks, matching current coefficients, then bypass off
+    # Chain 3 runs with index shift 1, set while it is still in bypass
+    script.write(sm.chain_addr(SHIFT_CHAIN, sm.REG_ACT_CTRL), 0x1 | (1 << 4))
+
+    # Identity tables in both banks, matching current coefficients, then bypass
+    # off. Chain 2 gets its tables from the engine's initialise command instead.
     gains, slopes = wf.identity_tables()
     for chain in range(CHAINS):
         identity_coefficients(script, chain)
+        if chain == INIT_CHAIN:
+            script.write(REG_SEQ_CTRL, chain << 4)
+            script.write(REG_SEQ_CMD, SEQ_INIT)
+            script.wait(REG_SEQ_STATUS, SEQ_BUSY, 0, STOP_TIMEOUT)
+            script.read(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0xE, 0xC)
+            script.read(sm.chain_addr(chain, sm.REG_ACT_CTRL), 0x1, 0x0)
+            continue
         load_tables(script, chain, gains, slopes)
         commit(script, chain, 0)
         script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 2000)
         load_tables(script, chain, gains, slopes)
         script.read(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0xF, 0xD)
-        script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), 0)
+        script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), 0x10 if chain == SHIFT_CHAIN else 0)
 
     script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
     script.write(REG_SEQ_CTRL, SEQ_CONTINUOUS | (0xF << 8))
