@@ -20,13 +20,14 @@ receiver, solve for new coefficients and commit new tables.
 
 ## Status
 
-The transmit datapath of all four chains is complete and matches the NumPy
-reference model bit for bit on OFDM, random and directed stimulus. The
-adaptation engine (capture and alignment, correlation engine, solver with
-conjugate-gradient refinement, table generator, sequencer) is wired into the
-top level. Its accumulators match the model bit for bit at the top level,
-and one iteration takes 238,356 cycles, but the closed loop does not yet
-improve the PA output: see the known issues.
+The transmit datapath of all four chains matches the NumPy reference model
+bit for bit on OFDM, random and directed stimulus. The adaptation engine
+(capture and alignment, correlation engine, solver with conjugate-gradient
+refinement, table generator, sequencer) closes the loop around the bench PA
+on all four chains: after four iterations from identity tables the ACLR is
+-45.6 dBc or better in both adjacent channels of every chain. Its
+accumulators match the model bit for bit at the top level. The known issues
+below list what is missing or below target.
 
 ## Features
 
@@ -79,13 +80,17 @@ CI runs `.ci/run`, which installs the Python packages it needs and calls
 | One iteration for one chain | 250,000 cycles or less | 238,356 cycles | `make test` (`adapt_checks`) |
 | Refined solver error, condition number up to 1e6 | -60 dB or better | -93.1 dB at 1e6, -140 dB at 1e4 | `make test` (`unit_solver`) |
 | ACLR at the PA output without DPD | none | -30.4 to -30.8 dBc | `make test` (`loop_baseline`) |
-| ACLR after four iterations | -45 dBc or better | not reached, see known issues | `make test` (`loop_adapt`) |
+| ACLR after four iterations, worst chain and side | -45 dBc or better | -45.59 dBc (all chains -45.59 to -47.06 dBc) | `make test` (`loop_adapt`) |
+| One iteration in the closed loop | 250,000 cycles or less | 238,356 cycles (238,426 with a rollback) | `make test` (`loop_adapt`) |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Closed loop does not converge | Every iteration is rolled back and the ACLR stays at the baseline. With the reset tap set the loaded Gram matrix of an OFDM capture has a condition number near 6e5, so the first solve is far from the float64 solution. |
+| Rollbacks after convergence | Once the loop has converged, 7 of 16 iterations of the closed-loop case are rolled back, because the verify error over 2,048 samples varies by more than the 5 % margin. The tables in use stay good, but the later iterations gain nothing. |
+| Corner-case tests not written | Stop in every step, a singular or TDD-off capture, clipped feedback with retries and skip, a delay of 255.5 samples at the top level, a verify that keeps failing, and every lane rotation at the top level. |
+| Register and reset coverage at the top level | The C header is not yet checked register by register through APB, and reset is not yet asserted in every sequencer step. |
+| Full-block synthesis | Only one chain has been synthesized. |
 | CFR-added EVM 2.52 % on the worst chain | Target 2.5 %. A sweep of thresholds, stage gains, windows and pulse widths found no setting with PAPR at or below 7.5 dB and a worst-chain EVM below 2.5 %. |
 | Refinement step of 1,824 cycles | The plan allows about 1,400. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
