@@ -63,11 +63,14 @@ below list what is missing or below target.
 | `make lint` | Verilator `-Wall` and slang on both shipped builds |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Model checks, unit testbenches, top-level cases, closed-loop cases and the target measurements |
+| `make coverage` | Line, branch and cover-point coverage of the RTL over the same tests |
+| `make formal` | SymbiYosys proofs of the actuator bank selection and the CFR allocation |
 | `make mutants` | Runs every row of the mutant table on a copy of the RTL |
 | `make synth SYN_TOP=sbd_chain` | ASAP7 synthesis of one chain and timing at both corners |
 
 CI runs `.ci/run`, which installs the Python packages it needs and calls
-`make lint elab test mutants`.
+`make lint elab formal mutants coverage test`. The test target prints its
+closing count last.
 
 ## Measured results
 
