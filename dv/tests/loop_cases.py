@@ -503,11 +503,315 @@ def check_tap_sets_case(groups, check):
     check("taps/masked_table", ok, f"diagonal {diag.real.tolist()}")
 
 
+class RefusalScript(Script):
+    """Script with writes that must answer pslverr."""
+
+    def __init__(self):
+        super().__init__()
+        self.refused = set()
+
+    def write_refused(self, addr, data):
+        self.refused.add(len(self.cmds))
+        self.write(addr, data)
+
+    def text(self):
+        lines = super().text().splitlines()
+        for index in self.refused:
+            lines[index] = lines[index][:-1] + "1"
+        return "\n".join(lines) + "\n"
+
+
+def chain_tables(coef, taps, shift):
+    _, _, gain, slope = am.tablegen(coef, taps, shift, sm.RST_GAIN_LIMIT)
+    return np.stack(am.parts(gain), axis=-1), np.stack(am.parts(slope), axis=-1)
+
+
+def align_to_beat(script, beat, label, timeout=2 * ROTATION_SPACING):
+    """Wait for BEAT_COUNT to reach beat, a multiple of 16, and return the cycle offset.
+
+    The access that matches is in cycle beat + 16, so from here on a command
+    at script cycle s runs in cycle s + offset, up to the next wait.
+    """
+    script.at((script.cycle + 15) & ~15)
+    matched = script.cycle
+    script.wait(sm.REG_BEAT_COUNT, 0xFFFFFFF0, beat, timeout, label=label)
+    return beat + 16 - matched
+
+
+def periodic_actuator(x, gains, slopes, taps=RESET_TAPS, shift=0):
+    """Actuator output of one stimulus period, the memory taps wrapping round the period."""
+    flat = x.reshape(-1, 2)
+    samples = np.concatenate([flat[-3:], flat])
+    n = len(samples)
+    banks = [(gains, slopes, np.ones((8, 64), bool))]
+    z, _ = sm.actuator(samples, np.full(n, shift), np.full(n, taps), np.zeros(n, np.int64),
+                       banks, np.ones(n, bool))
+    return z[3:].reshape(-1, 3, 2)
+
+
+def capture_beats(words):
+    """Capture buffer words as (beats, 3, 2) integer I and Q."""
+    samples = decode_samples(join_words(words, 3), 16, 32)
+    return np.stack([samples.real, samples.imag], axis=-1).astype(np.int64).reshape(-1, 3, 2)
+
+
+def find_run(sequence, run):
+    """Offsets into the periodic sequence of the first beat of run, with the beats that match."""
+    period = len(sequence)
+    starts = np.nonzero(np.all(sequence == run[0], axis=(1, 2)))[0]
+    result = []
+    for start in starts:
+        window = sequence[(start + np.arange(len(run))) % period]
+        result.append((int(start), int(np.all(window == run, axis=(1, 2)).sum())))
+    return result
+
+
+# Verify capture of the actuator input
+
+VERIFY_CHAIN = 0
+VERIFY_BEATS = 776
+SEQ_STEP_CAPTURE = 2
+SEQ_STEP_VERIFY_BEFORE = 7
+SEQ_STOP_PENDING = 1 << 9
+
+
+def verify_coefficients():
+    # Gain expansion on table 0 and a memory term on table 1, so z is well away from x
+    coef = coefficients(RESET_TAPS, 5)
+    coef[1] = 1500 - 400j
+    coef[4] = 900 + 300j
+    return coef
+
+
+def verify_script():
+    script = base_script()
+    prepare_chain(script, VERIFY_CHAIN, RESET_TAPS, 0, verify_coefficients())
+    script.write(REG_REFINE, 0)
+    script.write(loop.REG_SEQ_CTRL, SEQ_SINGLE | (VERIFY_CHAIN << 4))
+    script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
+    script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
+
+    # A stop in verify before takes effect at its end, ahead of the commit
+    script.wait(loop.REG_SEQ_STATUS, 0xF, SEQ_STEP_VERIFY_BEFORE, ITER_TIMEOUT,
+                label=("verify", "verify_before"))
+    script.write(loop.REG_SEQ_CMD, loop.SEQ_STOP)
+    script.read(loop.REG_SEQ_STATUS, label=("verify", "stopping"))
+    script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, IDLE_TIMEOUT, label=("verify", "idle"))
+    script.read(sm.REG_IRQ_STATUS, label=("verify", "irq"))
+    script.read(loop.REG_SEQ_STATUS, label=("verify", "status"))
+    script.read(sm.chain_addr(VERIFY_CHAIN, sm.REG_ACT_STATUS), label=("verify", "act_status"))
+    read_memory(script, VERIFY_CHAIN, MEM_Z, 3 * VERIFY_BEATS, "verify")
+    return script
+
+
+def check_verify_case(groups, check):
+    group = groups["verify"]
+    regs = group["regs"]
+    check("verify/reached_verify_before", regs["verify_before"] & 0xF == SEQ_STEP_VERIFY_BEFORE,
+          f"SEQ_STATUS {regs['verify_before']:08x}")
+    check("verify/stop_pending", regs["stopping"] & SEQ_STOP_PENDING and
+          regs["stopping"] & 0xF == SEQ_STEP_VERIFY_BEFORE, f"SEQ_STATUS {regs['stopping']:08x}")
+    irq = regs["irq"]
+    check("verify/no_engine_failure", not irq & ENGINE_FAILS, f"IRQ_STATUS {irq:08x}")
+    check("verify/tables_kept", regs["act_status"] & 1 == 1,
+          f"ACT_STATUS {regs['act_status']:x}, the stop came before the commit")
+
+    beats, _ = loop.stimulus(VERIFY_CHAIN)
+    x = loop.model_drive(beats)
+    z = periodic_actuator(x, *chain_tables(verify_coefficients(), RESET_TAPS, 0))
+    captured = capture_beats(group["words"][MEM_Z])
+    check("verify/capture_length", len(captured) == VERIFY_BEATS, f"{len(captured)} beats read")
+
+    runs = find_run(x, captured)
+    start, matched = max(runs, key=lambda run: run[1]) if runs else (None, 0)
+    print(f"  capture against model x: {matched} of {VERIFY_BEATS} beats match"
+          + (f" from stimulus beat {start}" if runs else ", first beat not found"))
+    check("verify/capture_is_x", matched == VERIFY_BEATS, f"{matched} of {VERIFY_BEATS}")
+    if start is None:
+        return
+
+    window = (start + np.arange(VERIFY_BEATS)) % loop.PERIOD
+    against_z = int(np.all(z[window] == captured, axis=(1, 2)).sum())
+    distinct = int(np.any(z[window] != x[window], axis=(1, 2)).sum())
+    print(f"  capture against model z at the same beats: {against_z} of {VERIFY_BEATS} match, "
+          f"x and z differ on {distinct} beats")
+    check("verify/x_differs_from_z", distinct >= VERIFY_BEATS * 9 // 10,
+          f"{distinct} of {VERIFY_BEATS} beats")
+    check("verify/capture_is_not_z", against_z < VERIFY_BEATS // 10, f"{against_z} match z")
+    best_z = max((run[1] for run in find_run(z, captured)), default=0)
+    check("verify/z_nowhere", best_z < VERIFY_BEATS, f"best run against z {best_z} beats")
+
+    source = beats[window]
+    print(f"  capture against the input beats: "
+          f"{int(np.all(source == captured, axis=(1, 2)).sum())} of {VERIFY_BEATS} match")
+
+
+# Software commit during the capture
+
+HOLD_CHAIN = 1
+HOLD_START = loop.PERIOD + 4096
+HOLD_COMMIT_AT = 1536
+HOLD_AHEAD = 300
+HOLD_LANE = 1
+HOLD_DUMP = 8192
+HOLD_SEEDS = (6, 7)
+
+
+def hold_coefficients():
+    first = coefficients(RESET_TAPS, HOLD_SEEDS[0])
+    second = coefficients(RESET_TAPS, HOLD_SEEDS[1])
+    second[1] = 1500 - 400j
+    return first, second
+
+
+def hold_script():
+    script = RefusalScript()
+    loop.setup_chains(script)
+    script.write(REG_ALIGN_RATIO, ALIGN_RATIO)
+    script.write(REG_LOADING, LOADING)
+
+    # Old tables active, new ones in the shadow bank
+    old, new = hold_coefficients()
+    prepare_chain(script, HOLD_CHAIN, RESET_TAPS, 0, old)
+    loop.load_tables(script, HOLD_CHAIN, *chain_tables(new, RESET_TAPS, 0))
+    status = sm.chain_addr(HOLD_CHAIN, sm.REG_ACT_STATUS)
+    script.read(status, label=("hold", "before"))
+
+    # The CFR has settled by the second stimulus period
+    script.write(REG_REFINE, 0)
+    script.write(loop.REG_SEQ_CTRL, SEQ_SINGLE | (HOLD_CHAIN << 4))
+    script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
+    align_to_beat(script, HOLD_START, ("hold", "start"))
+    script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
+    # The dump goes one cycle ahead of the next access, or the bench skips its setup phase
+    script.cmds.append(("DUMP", script.cycle - 1, HOLD_DUMP, 1 << HOLD_CHAIN))
+    script.wait(loop.REG_SEQ_STATUS, 0xF, SEQ_STEP_CAPTURE, 2 * HOLD_COMMIT_AT,
+                label=("hold", "capture"))
+
+    # Back on a known cycle inside the capture, then a commit point a few hundred beats ahead
+    commit_beat = HOLD_START + HOLD_COMMIT_AT
+    offset = align_to_beat(script, commit_beat, ("hold", "commit"), 2 * HOLD_COMMIT_AT)
+    point = commit_beat + HOLD_AHEAD
+    script.write(sm.chain_addr(HOLD_CHAIN, sm.REG_COMMIT_BEAT), point)
+    script.write(sm.chain_addr(HOLD_CHAIN, sm.REG_COMMIT), HOLD_LANE)
+    script.read(status, label=("hold", "requested"))
+    script.read(loop.REG_SEQ_STATUS, label=("hold", "requested_step"))
+
+    # Past the point, so a commit that was not held has swapped by now
+    script.at(point + 100 - offset)
+    script.read(sm.REG_BEAT_COUNT, label=("hold", "held_beat"))
+    script.read(status, label=("hold", "held"))
+    script.read(loop.REG_SEQ_STATUS, label=("hold", "held_step"))
+
+    script.wait(status, 0x2, 0, 4 * CAPTURE_BEATS, label=("hold", "released"))
+    script.read(status, label=("hold", "after"))
+    script.read(loop.REG_SEQ_STATUS, label=("hold", "after_step"))
+    script.read(sm.REG_IRQ_STATUS, label=("hold", "after_irq"))
+
+    # Generate owns the shadow bank, so a software commit is refused
+    script.wait(loop.REG_SEQ_STATUS, 0xF, SEQ_STEP_GENERATE, STEP_TIMEOUT, label=("hold", "generate"))
+    script.write_refused(sm.chain_addr(HOLD_CHAIN, sm.REG_COMMIT), 0)
+    script.read(status, label=("hold", "refused"))
+    script.read(loop.REG_SEQ_STATUS, label=("hold", "refused_step"))
+    script.at(script.cycle + 64)
+    script.read(status, label=("hold", "refused_late"))
+
+    script.write(loop.REG_SEQ_CMD, loop.SEQ_STOP)
+    script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, IDLE_TIMEOUT, label=("hold", "idle"))
+    script.read(sm.REG_IRQ_STATUS, label=("hold", "irq"))
+    read_memory(script, HOLD_CHAIN, MEM_Z, 3 * CAPTURE_BEATS, "hold")
+    return script
+
+
+def check_hold_case(groups, check):
+    group = groups["hold"]
+    regs, cycles = group["regs"], group["cycles"]
+    commit_beat = HOLD_START + HOLD_COMMIT_AT
+    point = commit_beat + HOLD_AHEAD
+
+    check("hold/banks_loaded", regs["before"] & 0xF == 0xD, f"ACT_STATUS {regs['before']:x}")
+    check("hold/timing", regs["held_beat"] == point + 99 and cycles["commit"] == commit_beat + 16,
+          f"BEAT_COUNT {regs['held_beat']}, aligned in cycle {cycles['commit']}")
+    old_bank = regs["before"] & 1
+
+    # Pending and held while the capture runs
+    for name in ("requested", "held"):
+        status, step = regs[name], regs[f"{name}_step"]
+        check(f"hold/{name}_pending", status & 0x3 == 0x2 | old_bank and step & 0xF == SEQ_STEP_CAPTURE,
+              f"ACT_STATUS {status:x}, SEQ_STATUS {step:08x}")
+    check("hold/released", regs["released"] & 0x3 == 1 - old_bank and regs["after"] & 1 == 1 - old_bank,
+          f"ACT_STATUS {regs['after']:x} in cycle {cycles['released']}")
+    late = 1 << (sm.IRQ_LATE_COMMIT + HOLD_CHAIN)
+    check("hold/late_commit", regs["after_irq"] & late, f"IRQ_STATUS {regs['after_irq']:08x}")
+
+    # Refused in generate, and nothing changed
+    check("hold/generate_step", regs["generate"] & 0xF == SEQ_STEP_GENERATE
+          and regs["refused_step"] & 0xF == SEQ_STEP_GENERATE,
+          f"SEQ_STATUS {regs['refused_step']:08x}")
+    check("hold/refused_unchanged", all(regs[name] & 0x3 == 1 - old_bank
+                                        for name in ("refused", "refused_late")),
+          f"ACT_STATUS {regs['refused']:x} then {regs['refused_late']:x}")
+    check("hold/no_engine_failure", not regs["irq"] & ENGINE_FAILS, f"IRQ_STATUS {regs['irq']:08x}")
+
+    # Where the capture sits in the dump of the DAC beats
+    windows = loop.read_dumps(os.path.join(BUILD, "cases", "commit_during_capture"))
+    check("hold/dump_window", len(windows) == 1 and windows[0]["complete"])
+    if not windows or not windows[0]["complete"]:
+        return
+    window = windows[0]
+    valid, dac, _ = window["chains"][HOLD_CHAIN]
+    captured = capture_beats(group["words"][MEM_Z])
+    # The guard beat cannot match, so no run wraps round the end of the dump
+    guard = np.full((1, 3, 2), 1 << 20)
+    rows = [run for run in find_run(np.concatenate([dac, guard]), captured)
+            if run[0] + len(captured) <= len(dac)]
+    first_row, matched = max(rows, key=lambda run: run[1]) if rows else (None, 0)
+    check("hold/capture_in_dump", matched == CAPTURE_BEATS and valid.all(),
+          f"{matched} of {CAPTURE_BEATS} captured beats found in the dump")
+    if first_row is None:
+        return
+    capture_end = window["start"] + first_row + CAPTURE_BEATS
+    print(f"  capture on the DAC in cycles {window['start'] + first_row} to {capture_end - 1}, "
+          f"commit written in cycle {commit_beat + 20} for beat {point}")
+
+    # Every DAC sample from exactly one bank, the new one only after the capture
+    beats, _ = loop.stimulus(HOLD_CHAIN)
+    x = loop.model_drive(beats)
+    old, new = hold_coefficients()
+    index = (window["start"] + np.arange(len(dac)) - sm.DP_LAT) % loop.PERIOD
+    z_old = periodic_actuator(x, *chain_tables(old, RESET_TAPS, 0))[index].reshape(-1, 2)
+    z_new = periodic_actuator(x, *chain_tables(new, RESET_TAPS, 0))[index].reshape(-1, 2)
+    got = dac.reshape(-1, 2)
+    is_old = np.all(got == z_old, axis=1)
+    is_new = np.all(got == z_new, axis=1)
+    distinct = int(np.any(z_old != z_new, axis=1).sum())
+    check("hold/banks_differ", distinct >= len(got) * 9 // 10, f"{distinct} of {len(got)} samples")
+
+    swap = int(np.argmin(is_old)) if not is_old.all() else len(got)
+    clean = is_old[:swap].all() and is_new[swap:].all() and swap < len(got)
+    swap_cycle = window["start"] + swap // 3
+    print(f"  old bank on {int(is_old.sum())} samples, new on {int(is_new.sum())}, "
+          f"first new sample in cycle {swap_cycle} lane {swap % 3}")
+    check("hold/one_swap", clean, f"first sample off the old bank {swap}, "
+          f"{int((~is_new[swap:]).sum())} later samples off the new bank")
+    check("hold/old_bank_through_capture", is_old[:3 * (first_row + CAPTURE_BEATS)].all(),
+          f"{int((~is_old[:3 * (first_row + CAPTURE_BEATS)]).sum())} captured-window samples differ")
+    check("hold/swap_after_capture", swap_cycle >= capture_end,
+          f"{swap_cycle - capture_end} cycles after the capture window")
+
+    # The pending flag clears from n + 4, where n is the beat name of the swap
+    name = swap_cycle - (sm.DP_LAT - sm.ACT_NAME_OFS)
+    check("hold/pending_clears", name + 4 <= cycles["released"] <= name + 4 + 16 + 2,
+          f"swap beat {name}, clear seen in cycle {cycles['released']}")
+
+
 CASES = {
     "adapt_accumulators": (accumulators_script, check_accumulators_case),
     "adapt_solution": (solution_script, check_solution_case),
     "adapt_time": (time_script, check_time_case),
     "adapt_tap_sets": (tap_sets_script, check_tap_sets_case),
+    "verify_captures_x": (verify_script, check_verify_case),
+    "commit_during_capture": (hold_script, check_hold_case),
 }
 
 
