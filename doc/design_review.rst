@@ -85,8 +85,9 @@ the case names of ``make test``.
      - Data corruption
      - Verify captures the actuator input ``x`` before and after the commit
        and compares ``sum |y' - x|^2`` against it.
-     - Implemented in the sequencer and verify compare. The directed case
-       with a clamping gain limit is not written yet.
+     - ``verify_captures_x`` shows that the verify capture holds the
+       actuator input. The case with a clamping gain limit is not written
+       yet.
    * - Taps or the index shift changed during an iteration, so the tables of
        both banks no longer matched the indices.
      - Data corruption
@@ -104,5 +105,4 @@ the case names of ``make test``.
      - Feature missing
      - ``COMMIT`` swaps at a named point, and bypass cannot be cleared before
        a loaded bank is active.
-     - ``dir_bank_swap``, ``dir_bypass_switch``. The hold of a commit during a
-       capture is implemented, but its directed case is not written yet.
+     - ``dir_bank_swap``, ``dir_bypass_switch`` and ``commit_during_capture``.

@@ -94,27 +94,49 @@ reader), ``dv/unit/correlator`` (exact sums for two lane rotations, product
 modes) and ``dv/unit/solver`` (first solve against SciPy, pivot failure,
 damped update).
 
+Adaptation cases
+----------------
+
+The closed-loop bench (``dv/tb/tb_loop.sv``) puts four PA models and the
+observation receiver model of the testbench description around ``sbd_dpd``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``loop_baseline``
+     - the PA and receiver models reproduce the NumPy baseline
+   * - ``loop_adapt``
+     - four iterations per chain in continuous mode, one chain initialised by
+       command and one with index shift 1, ACLR against the target
+   * - ``adapt_accumulators``
+     - capture buffers, alignment and accumulators read back and matched
+       bit for bit, two lane rotations identical
+   * - ``adapt_solution``
+     - first solve and refinement against SciPy, pending coefficients exact
+   * - ``adapt_time``
+     - cycles of one iteration with refinement on
+   * - ``adapt_tap_sets``
+     - three tables on one data tap, a masked pair and shift 1, bit for bit
+   * - ``verify_captures_x``
+     - the verify capture holds the actuator input, not its output
+   * - ``commit_during_capture``
+     - a software commit is held until the capture window has passed
+
 Planned tests
 -------------
-
-These need the adaptation engine at the top level and are not written yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - What it must show
-   * - Closed loop
-     - ACLR after four iterations from identity on the four chains, with several tables on one data tap and one chain with a non-zero shift
-   * - Adaptation time
-     - cycles of one iteration against the 250,000-cycle target
    * - Verify sees wrong tables
      - tables 0 and 1 on one data tap with a gain limit that clamps one of them: verify against ``x`` rolls the commit back
-   * - Commit during capture
-     - a software commit for the chain under capture is held until the window has passed
    * - Singular matrix
      - an all-zero or TDD-off capture is skipped, and without the low-power rule the pivot failure aborts cleanly
    * - Clipped feedback, delay of 255.5 samples, stop in every step
      - retries and skips, alignment at the longest delay, stops before and after the commit
-   * - Solver accuracy
-     - refined error within -60 dB of float64 up to condition number 1e6
+   * - Register header and resets
+     - every register reached through the C header, reset in every sequencer step
