@@ -83,6 +83,13 @@ Top-level cases
      - index limit at shifts 0 and 7, tap sums at their clamp
    * - ``dir_enable_edges``
      - CFR enable boundaries of both stages and of the residual check
+   * - ``cfr_target``
+     - both CFR stages on 2 x 100 MHz OFDM, bit-exact, with PAPR and EVM
+       measured apart in ``cfr_target_figures``
+   * - ``cfr_overload_random_*``
+     - dense random peak trains with TDD gaps, counters matched to the model
+   * - ``cfr_overload_lanes``
+     - the winning peak in every block offset while every generator is busy
 
 Unit testbenches
 ----------------
