@@ -102,9 +102,12 @@ Baseline without DPD
 ~~~~~~~~~~~~~~~~~~~~
 
 With the actuator in bypass, the PA output at this drive measures an ACLR of
--30.2 dBc (lower) and -30.3 dBc (upper). The PA input itself is at -41.9 and
--40.0 dBc, and note that most of that floor comes from the unwindowed OFDM
-source, which limits how far a DPD result can be seen to improve.
+-30.2 dBc (lower) and -30.3 dBc (upper) on the unfiltered source, and -30.4
+to -30.8 dBc on the filtered source of the closed-loop cases
+(``loop_baseline``). The closed-loop cases use the filtered source
+(``ofdm_2x100(..., filtered=True)``), whose own ACLR is -68 dBc or better, so
+that the floor at the PA input comes from the CFR (about -55 dBc) and not
+from the source.
 
 Ports and timing
 ~~~~~~~~~~~~~~~~

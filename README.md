@@ -4,8 +4,8 @@ Seablite-DPD is crest-factor reduction and digital predistortion for the four
 transmit chains of a 200 MHz 5G NR radio unit. Each chain carries 983.04 Msps
 as three samples a clock at 327.68 MHz through two stages of peak-cancellation
 CFR and an eight-table memory-LUT actuator. One adaptation engine, shared by
-the chains, is designed to capture the actuator output with the observation
-receiver, solve for new coefficients and commit new tables.
+the chains, captures the actuator output with the observation receiver,
+solves for new coefficients and commits new tables, one chain at a time.
 
 ```
                   +----------------- one per chain (x4) -------------------+
