@@ -30,15 +30,20 @@ SYN_DIR      = $(BUILD)/syn/$(SYN_TOP)
 SYN_RESULTS  = $(SYN_DIR)/results/asap7/$(SYN_TOP)/base
 SYN_LIBS     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
+SYN_CELLS    = AO_RVT_{c}_nldm_211120.lib.gz INVBUF_RVT_{c}_nldm_220122.lib.gz \
+               OA_RVT_{c}_nldm_211120.lib.gz SEQ_RVT_{c}_nldm_220123.lib SIMPLE_RVT_{c}_nldm_211120.lib.gz
+SYN_WC_LIBS  = $(addprefix $(SYN_LIBS)/asap7sc7p5t_,$(subst {c},SS,$(SYN_CELLS))) $(wildcard $(SYN_LIBS)/fakeregfile_*.lib)
+SYN_BC_LIBS  = $(addprefix $(SYN_LIBS)/asap7sc7p5t_,$(subst {c},FF,$(SYN_CELLS))) $(wildcard $(SYN_LIBS)/fakeregfile_*.lib)
+
 synth:
 	mkdir -p $(SYN_DIR)
 	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SBD_ROOT=$(CURDIR) SBD_TOP=$(SYN_TOP) \
 	  SBD_SOURCES="$(addprefix $(CURDIR)/,$(RTL_SOURCES))" synth
-	SBD_TOP=$(SYN_TOP) SBD_NETLIST=$(SYN_RESULTS)/1_synth.v SBD_SDC=$(CURDIR)/syn/constraint.sdc \
-	  SBD_WC_LIBS="$$(ls $(SYN_LIBS)/*RVT_SS_nldm*.lib* $(SYN_LIBS)/fakeregfile_*.lib)" \
-	  SBD_BC_LIBS="$$(ls $(SYN_LIBS)/*RVT_FF_nldm*.lib* $(SYN_LIBS)/fakeregfile_*.lib)" \
+	set -o pipefail; SBD_TOP=$(SYN_TOP) SBD_NETLIST=$(SYN_RESULTS)/1_2_yosys.v \
+	  SBD_SDC=$(CURDIR)/syn/constraint.sdc SBD_WC_LIBS="$(SYN_WC_LIBS)" SBD_BC_LIBS="$(SYN_BC_LIBS)" \
 	  sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/sta.txt
+	grep -q "^worst slack max" $(SYN_DIR)/sta.txt
 
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk

@@ -8,10 +8,12 @@ read_sdc $::env(SBD_SDC)
 
 puts "== setup, slow corner"
 report_checks -path_delay max -corner WC -group_path_count 3 -format end
-report_wns -corner WC
-report_tns -corner WC
 puts "== hold, fast corner"
 report_checks -path_delay min -corner BC -group_path_count 3 -format end
-report_worst_slack -min -corner BC
 puts "== worst setup path"
 report_checks -path_delay max -corner WC -fields {fanout}
+puts "== summary"
+report_worst_slack -max
+report_worst_slack -min
+report_tns
+puts "cells [llength [get_cells -hierarchical *]]"

@@ -83,6 +83,10 @@ closing count last.
 | One iteration for one chain | 250,000 cycles or less | 238,356 cycles | `make test` (`adapt_checks`) |
 | Refined solver error, condition number up to 1e6 | -60 dB or better | -93.1 dB at 1e6, -140 dB at 1e4 | `make test` (`unit_solver`) |
 | ACLR at the PA output without DPD | none | -30.4 to -30.8 dBc | `make test` (`loop_baseline`) |
+| RTL line and branch coverage | 90 % | 98.8 % lines, 97.9 % branches, 46 of 46 cover points | `make coverage` |
+| Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
+| One chain, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +656 ps, 676,630 cells, 90,048 um2 with 28 macros | `make synth SYN_TOP=sbd_chain` |
+| Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
 | ACLR after four iterations, worst chain and side | -45 dBc or better | -45.59 dBc (all chains -45.59 to -47.06 dBc) | `make test` (`loop_adapt`) |
 | One iteration in the closed loop | 250,000 cycles or less | 238,356 cycles (238,426 with a rollback) | `make test` (`loop_adapt`) |
 
@@ -93,7 +97,8 @@ closing count last.
 | Rollbacks after convergence | Once the loop has converged, 7 of 16 iterations of the closed-loop case are rolled back, because the verify error over 2,048 samples varies by more than the 5 % margin. The tables in use stay good, but the later iterations gain nothing. |
 | Corner-case tests not written | Stop in every step, a singular or TDD-off capture, clipped feedback with retries and skip, a delay of 255.5 samples at the top level, a verify that keeps failing, and every lane rotation at the top level. |
 | Register and reset coverage at the top level | The C header is not yet checked register by register through APB, and reset is not yet asserted in every sequencer step. |
-| Full-block synthesis | Only one chain has been synthesized. |
+| Full-block synthesis and layout | Only one chain has been synthesized and timed, before placement. The hold figure at the fast corner is before the flow's hold repair. No layout has been run. |
+| Formal depth of the CFR allocation | The allocation proof is bounded at 48 cycles, so it reaches only the first allocations of stage 1. The register and reader proofs are not written. |
 | CFR-added EVM 2.52 % on the worst chain | Target 2.5 %. A sweep of thresholds, stage gains, windows and pulse widths found no setting with PAPR at or below 7.5 dB and a worst-chain EVM below 2.5 %. |
 | Refinement step of 1,824 cycles | The plan allows about 1,400. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
