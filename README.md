@@ -101,4 +101,7 @@ closing count last.
 | Formal depth of the CFR allocation | The allocation proof is bounded at 48 cycles, so it reaches only the first allocations of stage 1. The register and reader proofs are not written. |
 | CFR-added EVM 2.52 % on the worst chain | Target 2.5 %. A sweep of thresholds, stage gains, windows and pulse widths found no setting with PAPR at or below 7.5 dB and a worst-chain EVM below 2.5 %. |
 | Refinement step of 1,824 cycles | The plan allows about 1,400. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
+| Outputs gated by the reset input | `s_axis_tx_tready`, `m_dac_valid`, `m_dac_data`, `s_apb_pready` and `irq` are ANDed with `rst_n` so that they are quiet from the first reset cycle. This puts a combinational path from `rst_n` to those outputs. |
+| Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 776 beats. |
+| Solver readback paths | The solver's vector and solution read ports are combinational (a 24-way select, a shift and a rounding add), which the full-block timing has yet to confirm. After a pivot failure the `x0` readback holds the previous solve. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
