@@ -221,10 +221,11 @@ module sbd_align #(
   sbd_align_taps #(
       .COEF_W(COEF_W)
   ) u_taps (
-      .clk (clk),
-      .run (state_reg == S_TAPS),
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(state_reg == S_TAPS),
       .step(step_reg),
-      .mu  (delay_frac_reg),
+      .mu(delay_frac_reg),
       .coef(farrow_coef)
   );
 
@@ -301,6 +302,8 @@ module sbd_align #(
       pass_reg <= {PASS_W{1'b0}};
       step_reg <= 3'd0;
       verify_reg <= 1'b0;
+      delay_int_reg <= 8'd0;
+      delay_frac_reg <= 16'd0;
     end else begin
       done_reg <= 1'b0;
       div_start_reg <= 1'b0;

@@ -3,6 +3,7 @@ module sbd_align_taps #(
     parameter COEF_W = 18
 ) (
     input  wire                clk,
+    input  wire                rst_n,
     input  wire                run,
     input  wire [         2:0] step,
     input  wire [        15:0] mu,
@@ -59,8 +60,11 @@ module sbd_align_taps #(
 
   // Products of two factors, rounded to Q.24, times a third factor, then the
   // two sixths by a constant
+  // The taps are readable from reset, so they are reset like the other results
   always @(posedge clk) begin
-    if (run) begin
+    if (!rst_n) begin
+      coef_reg <= {4 * COEF_W{1'b0}};
+    end else if (run) begin
       case (step)
         3'd0: begin
           t_reg <= $signed({3'b000, mu});
