@@ -83,6 +83,8 @@ Top-level cases
      - index limit at shifts 0 and 7, tap sums at their clamp
    * - ``dir_enable_edges``
      - CFR enable boundaries of both stages and of the residual check
+   * - ``dir_header_map``
+     - every register read at the offsets of the C header, with its reset value
    * - ``cfr_target``
      - both CFR stages on 2 x 100 MHz OFDM, bit-exact, with PAPR and EVM
        measured apart in ``cfr_target_figures``
@@ -145,5 +147,5 @@ Planned tests
      - an all-zero or TDD-off capture is skipped, and without the low-power rule the pivot failure aborts cleanly
    * - Clipped feedback, delay of 255.5 samples, stop in every step
      - retries and skips, alignment at the longest delay, stops before and after the commit
-   * - Register header and resets
-     - every register reached through the C header, reset in every sequencer step
+   * - Resets
+     - reset in every sequencer step, each interrupt source raised at the top level

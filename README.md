@@ -76,7 +76,7 @@ closing count last.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Transmit datapath against the model | bit-exact | bit-exact, 21 top-level cases and 5 CFR cases | `make test` |
+| Transmit datapath against the model | bit-exact | bit-exact, 22 top-level cases and 5 CFR cases | `make test` |
 | PAPR at 0.01 % CCDF after CFR, worst chain | 7.5 dB or less | 7.49 dB | `make test` (`cfr_target_figures`) |
 | CFR-added EVM, worst chain | 2.5 % rms or less | 2.52 % (chains 1.96 to 2.52 %) | `make test` (`cfr_target_figures`) |
 | Accumulators at the top level against the model | bit-exact | bit-exact, two lane rotations identical | `make test` (`adapt_checks`) |
@@ -96,7 +96,7 @@ closing count last.
 |---|---|
 | Rollbacks after convergence | Once the loop has converged, 7 of 16 iterations of the closed-loop case are rolled back, because the verify error over 2,048 samples varies by more than the 5 % margin. The tables in use stay good, but the later iterations gain nothing. |
 | Corner-case tests not written | Stop in every step, a singular or TDD-off capture, clipped feedback with retries and skip, a delay of 255.5 samples at the top level, a verify that keeps failing, and every lane rotation at the top level. |
-| Register and reset coverage at the top level | The C header is not yet checked register by register through APB, and reset is not yet asserted in every sequencer step. |
+| Reset and interrupt tests at the top level | Reset is not yet asserted in every sequencer step, and not every interrupt source is raised by a top-level case. The register map is read through the C header's offsets (`dir_header_map`), but writes through the header are not. |
 | Full-block synthesis and layout | Only one chain has been synthesized and timed, before placement. The hold figure at the fast corner is before the flow's hold repair. No layout has been run. |
 | Formal depth of the CFR allocation | The allocation proof is bounded at 48 cycles, so it reaches only the first allocations of stage 1. The register and reader proofs are not written. |
 | CFR-added EVM 2.52 % on the worst chain | Target 2.5 %. A sweep of thresholds, stage gains, windows and pulse widths found no setting with PAPR at or below 7.5 dB and a worst-chain EVM below 2.5 %. |
