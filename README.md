@@ -83,7 +83,7 @@ closing count last.
 | One iteration for one chain | 250,000 cycles or less | 238,356 cycles | `make test` (`adapt_checks`) |
 | Refined solver error, condition number up to 1e6 | -60 dB or better | -93.1 dB at 1e6, -140 dB at 1e4 | `make test` (`unit_solver`) |
 | ACLR at the PA output without DPD | none | -30.4 to -30.8 dBc | `make test` (`loop_baseline`) |
-| RTL line and branch coverage | 90 % | 98.8 % lines, 97.9 % branches, 46 of 46 cover points | `make coverage` |
+| RTL line and branch coverage | 90 % | 98.8 % lines, 97.8 % branches, 46 of 46 cover points | `make coverage` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
 | One chain, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +656 ps, 676,630 cells, 90,048 um2 with 28 macros | `make synth SYN_TOP=sbd_chain` |
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
