@@ -18,6 +18,7 @@ import sbd_aclr as sa  # noqa: E402
 import sbd_model as sm  # noqa: E402
 import sbd_pa as sp  # noqa: E402
 import sbd_waveform as wf  # noqa: E402
+import run  # noqa: E402
 from cases_stream import Program, commit, load_pulse, load_tables, setup_cfr  # noqa: E402
 
 CHAINS = sm.CHAINS
@@ -235,25 +236,12 @@ def build():
 
 
 def build_locked():
-    binary = os.path.join(BUILD, "obj", "Vtb_loop")
     sources = ["-f", "rtl/sbd.f"] + sorted(glob.glob("dv/checkers/*.sv", root_dir=ROOT))
     sources += ["dv/tb/tb_pa.sv", "dv/tb/tb_orx.sv", "dv/tb/tb_loop.sv"]
     # The loop runs for millions of cycles: -O1 costs about 40 s more to build
     # than -O0 and runs about six times faster
-    command = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2",
-               "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
-               "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
-               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "tb_loop",
-               "--Mdir", os.path.relpath(os.path.join(BUILD, "obj"), ROOT), "-Irtl"] + sources
-
-    stamp = os.path.join(BUILD, "command.txt")
-    inputs = glob.glob("rtl/*", root_dir=ROOT) + sources[2:]
-    if os.path.exists(binary) and os.path.exists(stamp):
-        with open(stamp) as handle:
-            same = handle.read() == " ".join(command)
-        newest = max(os.path.getmtime(os.path.join(ROOT, path)) for path in inputs)
-        if same and newest < os.path.getmtime(binary):
-            return binary
+    return run.verilator_build(ROOT, BUILD, "tb_loop", sources,
+                               "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
     os.makedirs(BUILD, exist_ok=True)
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)

@@ -139,9 +139,46 @@ def generate(item):
 
 # Testbench build
 
+def verilator_build(root, folder, top, sources, optimise):
+    """Build a Verilator testbench into folder, or reuse it when nothing changed.
+
+    A rebuild happens when any RTL file or listed testbench source is newer
+    than the binary, or when the command itself changed.
+    """
+    binary = os.path.join(folder, "obj", "V" + top)
+    command = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2",
+               "-MAKEFLAGS", optimise,
+               "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", top,
+               "--Mdir", os.path.relpath(os.path.join(folder, "obj"), root), "-Irtl"] + sources
+
+    stamp = os.path.join(folder, "command.txt")
+    inputs = glob.glob("rtl/*", root_dir=root) + [path for path in sources[2:]
+                                                  if not path.startswith("-")]
+    if os.path.exists(binary) and os.path.exists(stamp):
+        with open(stamp) as handle:
+            same = handle.read() == " ".join(command)
+        newest = max(os.path.getmtime(os.path.join(root, path)) for path in inputs)
+        if same and newest < os.path.getmtime(binary):
+            return binary
+
+    os.makedirs(folder, exist_ok=True)
+    result = subprocess.run(command, cwd=root, capture_output=True, text=True)
+    with open(os.path.join(folder, "build.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode != 0 or not os.path.exists(binary):
+        errors = [line for line in (result.stdout + result.stderr).splitlines()
+                  if "%Error" in line or "error:" in line]
+        print(f"BUILD ERROR, see {os.path.relpath(folder, root)}/build.log")
+        print("\n".join(errors[:20]))
+        return None
+    with open(stamp, "w") as handle:
+        handle.write(" ".join(command))
+    return binary
+
+
 def build(macros):
     folder = os.path.join(ROOT, "build", "tb_asap7" if macros else "tb")
-    binary = os.path.join(folder, "obj", "Vtb_top")
     sources = ["-f", "rtl/sbd_asap7.f" if macros else "rtl/sbd.f"]
     if macros:
         sources += sorted(glob.glob("dv/macros/*.v", root_dir=ROOT))
@@ -149,21 +186,8 @@ def build(macros):
     sources += ["dv/tb/tb_obs_source.sv", "dv/tb/tb_top.sv"]
     # The generated C++ is large: -O0 builds it about eight times faster than
     # the default and the cases still run in seconds
-    command = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2",
-               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-               "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
-               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "tb_top",
-               "--Mdir", os.path.relpath(os.path.join(folder, "obj"), ROOT), "-Irtl"] + sources
-
-    # Rebuild when a source is newer than the binary or the command changed
-    stamp = os.path.join(folder, "command.txt")
-    inputs = glob.glob("rtl/*", root_dir=ROOT) + sources[2:]
-    if os.path.exists(binary) and os.path.exists(stamp):
-        with open(stamp) as handle:
-            same = handle.read() == " ".join(command)
-        newest = max(os.path.getmtime(os.path.join(ROOT, path)) for path in inputs)
-        if same and newest < os.path.getmtime(binary):
-            return binary
+    return verilator_build(ROOT, folder, "tb_top", sources,
+                           "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
 
     os.makedirs(folder, exist_ok=True)
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
