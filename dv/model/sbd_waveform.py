@@ -21,6 +21,16 @@ FILTER_CLIP = 0.95
 
 def nr_carrier(n, seed, modulation="256qam"):
     """One 100 MHz NR carrier at baseband, complex, at least n samples."""
+    return nr_carrier_symbols(n, seed, modulation)[0]
+
+
+def nr_carrier_symbols(n, seed, modulation="256qam"):
+    """nr_carrier with the symbols that lie whole inside the record.
+
+    Returns the samples, the first sample of the FFT window of every whole
+    symbol (the end of its cyclic prefix) and the (3276, symbols) grid that
+    those symbols carry.
+    """
     rng = np.random.default_rng(seed)
     carrier = nrCarrierConfig(NSizeGrid=NRB, SubcarrierSpacing=SCS_KHZ)
     symbol_len = FS // (SCS_KHZ * 1000) + 2304
@@ -28,9 +38,14 @@ def nr_carrier(n, seed, modulation="256qam"):
     nsc = 12 * NRB
     bits = rng.integers(0, 2, nsc * nsym * BITS_PER_SYMBOL[modulation])
     grid = nrSymbolModulate(bits, modulation).reshape(nsc, nsym)
-    wave, _ = nrOFDMModulate(carrier, grid, SampleRate=FS)
+    wave, info = nrOFDMModulate(carrier, grid, SampleRate=FS)
     start = int(rng.integers(0, len(wave) - n))
-    return wave[start:start + n]
+
+    lengths = np.asarray(info["SymbolLengths"], np.int64)
+    first = np.concatenate([[0], np.cumsum(lengths)[:-1]]) - start
+    whole = (first >= 0) & (first + lengths <= n)
+    windows = first[whole] + np.asarray(info["CyclicPrefixLengths"], np.int64)[whole]
+    return wave[start:start + n], windows, grid[:, whole]
 
 
 def channel_filter(taps=2049):
@@ -56,10 +71,22 @@ def ofdm_2x100(n, rms=0.18, seed=1, modulation="256qam", filtered=False):
     then one clip-and-filter pass limits the magnitude before the final
     rounding, so that the box clip at full scale hardly ever acts.
     """
+    return ofdm_2x100_symbols(n, rms, seed, modulation, filtered)[0]
+
+
+def ofdm_2x100_symbols(n, rms=0.18, seed=1, modulation="256qam", filtered=False):
+    """ofdm_2x100 with, per carrier, its centre, FFT window starts and grid.
+
+    The carriers are listed as (centre in Hz, windows, grid) from
+    nr_carrier_symbols, lower carrier first.
+    """
     t = np.arange(n)
     wave = np.zeros(n, complex)
+    carriers = []
     for k, f in enumerate((-CARRIER_OFFSET, CARRIER_OFFSET)):
-        wave += nr_carrier(n, seed * 2 + k, modulation) * np.exp(2j * np.pi * f / FS * t)
+        samples, windows, grid = nr_carrier_symbols(n, seed * 2 + k, modulation)
+        wave += samples * np.exp(2j * np.pi * f / FS * t)
+        carriers.append((f, windows, grid))
 
     # Circular filtering also removes the jump between the end and the start,
     # so a filtered record can be played in a loop
@@ -74,7 +101,7 @@ def ofdm_2x100(n, rms=0.18, seed=1, modulation="256qam", filtered=False):
 
     wave *= rms * 32768 / np.sqrt(np.mean(np.abs(wave) ** 2))
     iq = np.stack([wave.real, wave.imag], axis=-1)
-    return np.clip(np.round(iq), -32768, 32767).astype(np.int64)
+    return np.clip(np.round(iq), -32768, 32767).astype(np.int64), carriers
 
 
 def to_beats(iq):
@@ -92,6 +119,20 @@ def cfr_pulse(bandwidth=100e6, taps=128, peak=32767):
     """Windowed-sinc low-pass CFR pulse with tap 64 on the peak, (128, 2) int."""
     n = np.arange(taps) - sm.PEAK_TAP
     h = np.sinc(2 * bandwidth / FS * n) * np.cos(np.pi * n / (2 * sm.PEAK_TAP + 2)) ** 2
+    h = np.round(h / h[sm.PEAK_TAP] * peak).astype(np.int64)
+    return np.stack([h, np.zeros_like(h)], axis=-1)
+
+
+def carrier_pulse(passband=93e6, stopband=107e6, stop_weight=1.0, peak=32767):
+    """Least-squares low-pass CFR pulse over both carriers, (128, 2) int.
+
+    The pulse is flat to passband and low from stopband, with the stopband
+    error weighted by stop_weight. It is 127 taps long and symmetric about
+    tap 64, so tap 0 is zero.
+    """
+    h = signal.firls(sm.TAPS - 1, [0, passband, stopband, FS / 2], [1, 1, 0, 0],
+                     weight=[1, stop_weight], fs=FS)
+    h = np.concatenate([[0.0], h])
     h = np.round(h / h[sm.PEAK_TAP] * peak).astype(np.int64)
     return np.stack([h, np.zeros_like(h)], axis=-1)
 
