@@ -8,6 +8,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path[:0] = [os.path.join(HERE, "..", "model"), HERE]
 
 import sbd_aclr as aclr
+import sbd_evm as evm
 import sbd_model as sm
 import sbd_waveform as wf
 from cases_directed import spec_drops
@@ -23,43 +24,71 @@ EVM_TARGET = 0.025
 # PAPR and EVM target
 
 # Both thresholds sit just under the PAPR target, because the samples that the
-# CFR leaves reach about 0.04 dB above the stage 2 threshold
+# CFR leaves reach about 0.04 dB above the stage 2 threshold. Stage 1 cancels
+# 70 % of each excess and stage 2 the rest, so that two close peaks are not
+# both cancelled in full from their original heights.
 TARGET_RMS = 0.32
 TARGET_THRESHOLD_DB = 7.45
+TARGET_GAIN1 = round(0.7 * sm.GAIN_UNITY)
+TARGET_GAIN2 = sm.GAIN_UNITY
 TARGET_WINDOW = 2
-TARGET_BEATS = 16800
+
+# One slot of 14 symbols of each carrier lies whole inside the record
+TARGET_BEATS = 176000
+TARGET_SYMBOLS = 14
 
 
-def target_figures(tvalid, tdata, result, start, last):
-    """PAPR of the DAC output and EVM against the input, per chain, over beats start .. last - 1."""
+def target_wave(samples, seed, chain):
+    modulation = "256qam" if chain % 2 == 0 else "64qam"
+    return wf.ofdm_2x100_symbols(samples, rms=TARGET_RMS, seed=seed, modulation=modulation,
+                                 filtered=True)
+
+
+def record_figures(reference, output, carriers):
+    """PAPR, time-domain EVM, EVM per carrier and the worse ACLR of one CFR output record."""
+    for centre, windows, _ in carriers:
+        if len(windows) < TARGET_SYMBOLS:
+            raise AssertionError(f"carrier at {centre / 1e6:.0f} MHz has {len(windows)} whole symbols")
+    spectrum = aclr.aclr(output)
+    return {"papr": aclr.papr(output),
+            "evm_band": aclr.evm(reference, output),
+            "evm_carriers": evm.nr_evm(reference, output, [(c, w) for c, w, _ in carriers]),
+            "aclr": max(spectrum["lower_dbc"], spectrum["upper_dbc"]),
+            "samples": 3 * len(output)}
+
+
+def target_figures(tvalid, tdata, result, start, last, carriers):
+    """Figures of the DAC output against the input, per chain, over beats start .. last - 1."""
     figures = []
     for chain in range(CHAINS):
         accepted = tvalid[start:last, chain]
-        reference = tdata[start:last, chain][accepted]
-        output = result["dac_data"][start + sm.DP_LAT:last + sm.DP_LAT, chain][accepted]
-        if not result["dac_valid"][start + sm.DP_LAT:last + sm.DP_LAT, chain][accepted].all():
+        if not accepted.all():
+            raise AssertionError(f"chain {chain} has a gap in the measured record")
+        reference = tdata[start:last, chain]
+        output = result["dac_data"][start + sm.DP_LAT:last + sm.DP_LAT, chain]
+        if not result["dac_valid"][start + sm.DP_LAT:last + sm.DP_LAT, chain].all():
             raise AssertionError(f"chain {chain} lost an accepted beat")
-        figures.append((aclr.papr(output), aclr.evm(reference, output), 3 * len(output)))
+        figures.append(record_figures(reference, output, carriers[chain]))
     return figures
 
 
 def cfr_target():
     """Both CFR stages on 2 x 100 MHz OFDM, PAPR and EVM against the target."""
     threshold = db_above(TARGET_RMS, TARGET_THRESHOLD_DB)
-    pulse = wf.cfr_pulse()
+    pulse = wf.carrier_pulse()
     program = Program()
     for chain in range(CHAINS):
         load_pulse(program, chain, pulse)
-        setup_cfr(program, chain, threshold, threshold, window=TARGET_WINDOW)
+        setup_cfr(program, chain, threshold, threshold, TARGET_WINDOW, TARGET_GAIN1, TARGET_GAIN2)
     start = program.cycle
     last = start + TARGET_BEATS
 
     data = np.zeros((last, CHAINS, LANES, 2), np.int64)
+    carriers = []
     for chain in range(CHAINS):
-        modulation = "256qam" if chain % 2 == 0 else "64qam"
-        wave = wf.ofdm_2x100(3 * TARGET_BEATS, rms=TARGET_RMS, seed=80 + chain,
-                             modulation=modulation, filtered=True)
+        wave, symbols = target_wave(3 * TARGET_BEATS, 80 + chain, chain)
         data[start:, chain] = wf.to_beats(wave)
+        carriers.append(symbols)
     valid = np.zeros((last, CHAINS), bool)
     valid[start:] = True
 
@@ -67,25 +96,79 @@ def cfr_target():
     case = finish(program, valid, data, last, [(chain, threshold) for chain in range(CHAINS)])
 
     result = sm.SbdModel().run(case[0], case[1], case[2])
-    figures = target_figures(case[0], case[1], result, start, last)
-    papr = max(f[0] for f in figures)
-    evm = max(f[1] for f in figures)
+    figures = target_figures(case[0], case[1], result, start, last, carriers)
+    papr = max(f["papr"] for f in figures)
+    evm_carriers = max(max(f["evm_carriers"]) for f in figures)
+    evm_band = max(f["evm_band"] for f in figures)
     lines = [f"cfr_target: T1 = T2 = {threshold} ({TARGET_THRESHOLD_DB} dB above an input RMS "
-             f"of {TARGET_RMS}), window {TARGET_WINDOW}, gains {sm.GAIN_UNITY}, actuator bypass"]
-    for chain, (chain_papr, chain_evm, samples) in enumerate(figures):
-        lines.append(f"chain {chain}: PAPR {chain_papr:.2f} dB at 0.01 %, EVM {100 * chain_evm:.2f} %, "
-                     f"{samples} samples")
-    lines.append(f"worst: PAPR {papr:.2f} dB (target {PAPR_TARGET_DB}), "
-                 f"EVM {100 * evm:.2f} % (target {100 * EVM_TARGET:.1f})")
+             f"of {TARGET_RMS}), gains {TARGET_GAIN1} and {TARGET_GAIN2}, window {TARGET_WINDOW}, "
+             f"carrier pulse, actuator bypass"]
+    for chain, f in enumerate(figures):
+        lower, upper = f["evm_carriers"]
+        lines.append(f"chain {chain}: PAPR {f['papr']:.2f} dB at 0.01 %, EVM on the subcarriers "
+                     f"{100 * lower:.2f} % (lower carrier) and {100 * upper:.2f} % (upper), "
+                     f"over the band {100 * f['evm_band']:.2f} %, ACLR {f['aclr']:.1f} dBc, "
+                     f"{f['samples']} samples")
+    lines.append(f"worst: PAPR {papr:.2f} dB (target {PAPR_TARGET_DB}), EVM on the subcarriers "
+                 f"{100 * evm_carriers:.2f} % (target {100 * EVM_TARGET:.1f}), "
+                 f"over the band {100 * evm_band:.2f} %")
     os.makedirs(os.path.join(ROOT, "build"), exist_ok=True)
     with open(os.path.join(ROOT, "build", "cfr_target.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
     # The runner copies the first docstring line into meta.txt
     cfr_target.__doc__ = (f"Both CFR stages on 2 x 100 MHz OFDM, worst chain PAPR {papr:.2f} dB "
-                          f"at 0.01 %, EVM {100 * evm:.2f} %")
-    cfr_target.figures = (papr, evm)
+                          f"at 0.01 %, EVM {100 * evm_carriers:.2f} % on the subcarriers")
+    cfr_target.figures = (papr, evm_carriers, evm_band)
+    cfr_target.lines = lines
     return case
+
+
+# Pulse and stage settings in the model, on records other than the target's
+
+SWEEP_SEEDS = (180, 181, 182, 183, 280, 281, 282, 283)
+SWEEP_SAMPLES = 3 * TARGET_BEATS
+
+
+def sweep_point(item):
+    """Worst figures over the sweep records for one pulse and stage 1 setting."""
+    pulse, gain1, window, offset_db = item[1:]
+    thr1 = db_above(TARGET_RMS, TARGET_THRESHOLD_DB + offset_db)
+    thr2 = db_above(TARGET_RMS, TARGET_THRESHOLD_DB)
+    worst = None
+    for index, seed in enumerate(SWEEP_SEEDS):
+        wave, carriers = target_wave(SWEEP_SAMPLES, seed, index)
+        blocks = len(wave) // 6
+        ones = np.ones(blocks, np.int64)
+        x = wave[:6 * blocks]
+        y, _, _ = sm.cfr_stage(x, ones, thr1 * ones, gain1 * ones, window * ones, pulse)
+        y, _, _ = sm.cfr_stage(y, ones, thr2 * ones, TARGET_GAIN2 * ones, window * ones, pulse)
+        f = record_figures(x, y, carriers)
+        row = np.array([f["papr"], max(f["evm_carriers"]), f["evm_band"], f["aclr"]])
+        worst = row if worst is None else np.maximum(worst, row)
+    return item, worst
+
+
+def sweep():
+    from concurrent.futures import ProcessPoolExecutor
+    hann = ("Hann-windowed sinc, 100 MHz", wf.cfr_pulse())
+    carrier = ("least squares 93 / 107 MHz", wf.carrier_pulse())
+    edge = ("least squares 99.2 / 107 MHz", wf.carrier_pulse(99.2e6, 107e6, 3.0))
+    wide = ("least squares 99.2 / 120 MHz", wf.carrier_pulse(99.2e6, 120e6))
+    unity = sm.GAIN_UNITY
+    points = [hann + (unity, 2, 0.0), carrier + (unity, 2, 0.0),
+              carrier + (TARGET_GAIN1, 2, 0.0), carrier + (TARGET_GAIN1, 1, 0.0),
+              carrier + (TARGET_GAIN1, 4, 0.0), carrier + (TARGET_GAIN1, 2, 0.3),
+              edge + (TARGET_GAIN1, 2, 0.0), wide + (TARGET_GAIN1, 2, 0.0)]
+    print(f"worst of {len(SWEEP_SEEDS)} records of {SWEEP_SAMPLES} samples, T2 at "
+          f"{TARGET_THRESHOLD_DB} dB, gain 2 {TARGET_GAIN2}")
+    print("pulse, gain 1, window, T1 - T2 dB: PAPR dB, EVM on the subcarriers %, "
+          "over the band %, ACLR dBc")
+    with ProcessPoolExecutor(max_workers=2) as pool:
+        for item, worst in pool.map(sweep_point, points):
+            name, _, gain1, window, offset_db = item
+            print(f"{name}, {gain1}, {window}, {offset_db}: {worst[0]:.2f}, "
+                  f"{100 * worst[1]:.2f}, {100 * worst[2]:.2f}, {worst[3]:.1f}")
 
 
 # Random overload
@@ -284,11 +367,12 @@ CASES = [
 # The targets are checked apart from the bit-exact case, so that a missed
 # target never hides a mismatch between the block and the model
 if __name__ == "__main__":
+    if sys.argv[1:] == ["--sweep"]:
+        sweep()
+        sys.exit(0)
     cfr_target()
-    papr, evm = cfr_target.figures
-    print(f"PAPR {papr:.2f} dB (target {PAPR_TARGET_DB}), EVM {100 * evm:.2f} % "
-          f"(target {100 * EVM_TARGET:.1f})")
-    met = papr <= PAPR_TARGET_DB and evm <= EVM_TARGET
+    papr, evm_carriers, evm_band = cfr_target.figures
+    print("\n".join(cfr_target.lines))
+    met = papr <= PAPR_TARGET_DB and evm_carriers <= EVM_TARGET
     print("1 passed, 0 failed" if met else "0 passed, 1 failed")
     sys.exit(0 if met else 1)
-
