@@ -143,6 +143,91 @@ than the pulse main lobe, can leave such a sample while every peak was
 allocated. Any output sample above the bound is therefore visible in
 ``CFR_DROP2``.
 
+Recommended pulse and settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pulse and the stage registers are software settings. For two 100 MHz
+carriers at -50 and +50 MHz we recommend a least-squares low-pass pulse of
+127 taps, symmetric about tap 64 with tap 0 at zero. It is designed flat
+from 0 to 93 MHz and zero from 107 MHz, with equal weights on both bands,
+and is then scaled to ``h(64) = 32767`` and rounded. The result is flat
+within 0.4 dB up to 93 MHz, 4.9 dB down at the outer carrier edge
+(99.14 MHz) and at least 28 dB down from 107 MHz.
+
+A pulse of 128 taps cannot be flat up to the carrier edge and also low just
+beyond it, because its transition band is about 14 MHz wide. We place the
+transition across the carrier edge. Moving it outwards lowers the EVM on the
+subcarriers only because part of the cancellation noise then lands in the
+adjacent channel, where the DPD cannot remove it and it adds to the ACLR. We
+keep the adjacent-channel power of the CFR output under -55 dBc, 10 dB below
+the ACLR requirement.
+
+Both thresholds are 7.45 dB above the input RMS, just under the PAPR target,
+because the samples that the CFR leaves reach about 0.04 dB above the stage 2
+threshold. Stage 1 has gain 16917 (70 % of full cancellation) and stage 2
+has 24167. Stage 1 then takes most of each excess and stage 2 the rest, so
+two close peaks are not both cancelled in full from their original heights.
+The window is 2. Windows 1 and 4 give the same figures on this signal,
+because the samples run at five times the signal bandwidth and every peak is
+several samples wide.
+
+The table gives the worst figures over eight one-slot records of the CFR
+target signal (verification plan, section CFR target), made with other seeds
+than the target case. The EVM and ACLR columns are defined there. T2 is
+7.45 dB above the input RMS and stage 2 has gain 24167 in every row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pulse
+     - Stage 1
+     - PAPR (dB)
+     - EVM on subcarriers (%)
+     - EVM over band (%)
+     - ACLR (dBc)
+   * - Hann-windowed sinc, 100 MHz cut-off
+     - gain 24167, T1 = T2
+     - 7.49
+     - 2.63
+     - 2.63
+     - -54.5
+   * - Least squares, 93 / 107 MHz
+     - gain 24167, T1 = T2
+     - 7.49
+     - 2.65
+     - 2.64
+     - -56.4
+   * - Least squares, 93 / 107 MHz (recommended)
+     - gain 16917, T1 = T2
+     - 7.50
+     - 2.63
+     - 2.62
+     - -56.5
+   * - Least squares, 93 / 107 MHz
+     - gain 16917, T1 = T2 + 0.3 dB
+     - 7.50
+     - 2.62
+     - 2.62
+     - -56.5
+   * - Least squares, 99.2 / 107 MHz, stopband weight 3
+     - gain 16917, T1 = T2
+     - 7.50
+     - 2.59
+     - 2.60
+     - -51.9
+   * - Least squares, 99.2 / 120 MHz
+     - gain 16917, T1 = T2
+     - 7.50
+     - 2.43
+     - 2.51
+     - -44.7
+
+At the same adjacent-channel power, every pulse shape we tried gives the
+same EVM within about 0.03 %, and the stage settings move it by less than
+that. Only the last row meets the EVM target, and it fails the ACLR
+requirement before the PA adds anything. The table is printed by
+``python3 dv/tests/cases_cfr.py --sweep``.
+
 Actuator
 --------
 

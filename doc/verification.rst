@@ -86,12 +86,68 @@ Top-level cases
    * - ``dir_header_map``
      - every register read at the offsets of the C header, with its reset value
    * - ``cfr_target``
-     - both CFR stages on 2 x 100 MHz OFDM, bit-exact, with PAPR and EVM
-       measured apart in ``cfr_target_figures``
+     - both CFR stages on the CFR target signal, bit-exact, with PAPR and EVM
+       judged apart in ``cfr_target_figures`` (see below)
    * - ``cfr_overload_random_*``
      - dense random peak trains with TDD gaps, counters matched to the model
    * - ``cfr_overload_lanes``
      - the winning peak in every block offset while every generator is busy
+
+CFR target
+----------
+
+The case ``cfr_target`` plays the CFR target signal into all four chains with
+both CFR stages on and the actuator in bypass, using the recommended pulse
+and settings of the design description (section CFR cancellation). The
+testbench matches every DAC output cycle of the RTL with the model, and
+``cfr_target_figures`` measures that same DAC output against the input, so a
+missed target never hides a mismatch.
+
+Every chain carries two NR carriers at -50 and +50 MHz, each with 273
+resource blocks of 30 kHz subcarriers, 256-QAM on chains 0 and 2 and 64-QAM
+on chains 1 and 3. The record is filtered to the carriers, passed once
+through a clip at 0.95 of full scale and the same filter, and set to an RMS
+of 0.32 of full scale. It is 176,000 beats long, so every carrier has at
+least one slot of 14 whole symbols in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, per chain
+     - Definition
+     - Target
+   * - PAPR
+     - The 0.01 % point of the CCDF of ``|y|^2`` of the DAC output, relative
+       to its own mean.
+     - 7.5 dB or less
+   * - EVM on the subcarriers, per carrier
+     - Input and output are demodulated with one 32,768-point FFT per whole
+       symbol, starting at the end of the cyclic prefix. Every output
+       subcarrier is divided by the equaliser, the least-squares ratio of
+       output to input over all symbols and the 19 subcarriers around it.
+       The EVM is the RMS error over the RMS input across the 3,276
+       subcarriers of all whole symbols.
+     - 2.5 % or less
+   * - EVM over the band
+     - The RMS error of the whole output record at 983.04 Msps against the
+       input, after one least-squares complex gain.
+     - reported
+   * - ACLR
+     - The adjacent-channel power of the CFR output, measured as in the
+       adaptation cases.
+     - reported
+
+The reference is the CFR input, not the ideal constellation, so both EVM
+figures hold only what the CFR adds. The 2.5 % target is judged on the EVM
+on the subcarriers of every carrier, because the requirement is stated for
+an NR signal, and NR defines EVM on the equalised subcarriers of each carrier
+(3GPP TS 38.104). The 3GPP test procedure averages its equaliser over the
+measurement interval and then over 19 subcarriers, as we do here. That is
+also what a receiver sees. Cancellation noise outside the carriers never
+reaches a subcarrier. It is limited by the ACLR requirement instead, and the
+figure over the band, which counts it, is printed beside the other one. With
+a pulse kept inside the carriers, the two EVM figures differ by less than
+0.1 %.
 
 Unit testbenches
 ----------------
