@@ -139,26 +139,33 @@ def generate(item):
 
 # Testbench build
 
-def verilator_build(root, folder, top, sources, optimise):
+def verilator_build(root, folder, top, sources, optimise=None):
     """Build a Verilator testbench into folder, or reuse it when nothing changed.
 
-    A rebuild happens when any RTL file or listed testbench source is newer
-    than the binary, or when the command itself changed.
+    A rebuild happens when any RTL file or any file that the last build read
+    (the dependency list Verilator writes) is newer than the binary, or when
+    the command itself changed. optimise is passed to make, None keeps
+    Verilator's default.
     """
-    binary = os.path.join(folder, "obj", "V" + top)
-    command = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2",
-               "-MAKEFLAGS", optimise,
-               "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
-               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", top,
-               "--Mdir", os.path.relpath(os.path.join(folder, "obj"), root), "-Irtl"] + sources
+    obj = os.path.join(folder, "obj")
+    binary = os.path.join(obj, "V" + top)
+    command = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2"]
+    if optimise:
+        command += ["-MAKEFLAGS", optimise]
+    command += ["--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
+                "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", top,
+                "--Mdir", os.path.relpath(obj, root), "-Irtl", "-Idv/tb"]
+    command += [os.path.relpath(os.path.join(root, path), root) if not path.startswith("-")
+                else path for path in sources]
 
     stamp = os.path.join(folder, "command.txt")
-    inputs = glob.glob("rtl/*", root_dir=root) + [path for path in sources[2:]
-                                                  if not path.startswith("-")]
     if os.path.exists(binary) and os.path.exists(stamp):
         with open(stamp) as handle:
             same = handle.read() == " ".join(command)
-        newest = max(os.path.getmtime(os.path.join(root, path)) for path in inputs)
+        inputs = [os.path.join(root, path) for path in glob.glob("rtl/*", root_dir=root)]
+        inputs += build_inputs(root, os.path.join(obj, f"V{top}__ver.d"))
+        newest = max(os.path.getmtime(path) if os.path.exists(path) else float("inf")
+                     for path in inputs)
         if same and newest < os.path.getmtime(binary):
             return binary
 
@@ -177,6 +184,17 @@ def verilator_build(root, folder, top, sources, optimise):
     return binary
 
 
+def build_inputs(root, depend):
+    """Source files read by the last build, from the dependency file of Verilator."""
+    if not os.path.exists(depend):
+        return [depend]
+    with open(depend) as handle:
+        text = handle.read().replace("\\\n", " ")
+    _, _, inputs = text.partition(" : ")
+    return [os.path.join(root, path) for path in inputs.split()
+            if not os.path.isabs(path) or path.startswith(root)]
+
+
 def build(macros):
     folder = os.path.join(ROOT, "build", "tb_asap7" if macros else "tb")
     sources = ["-f", "rtl/sbd_asap7.f" if macros else "rtl/sbd.f"]
@@ -188,20 +206,6 @@ def build(macros):
     # the default and the cases still run in seconds
     return verilator_build(ROOT, folder, "tb_top", sources,
                            "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
-
-    os.makedirs(folder, exist_ok=True)
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    with open(os.path.join(folder, "build.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
-    if result.returncode != 0 or not os.path.exists(binary):
-        errors = [line for line in (result.stdout + result.stderr).splitlines()
-                  if "%Error" in line or "error:" in line]
-        print("BUILD ERROR")
-        print("\n".join(errors[:20]))
-        return None
-    with open(stamp, "w") as handle:
-        handle.write(" ".join(command))
-    return binary
 
 
 # Simulation

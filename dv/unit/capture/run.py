@@ -9,9 +9,10 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 BUILD = os.path.join(ROOT, "build", "capture")
-sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")]
 
 import sbd_adapt_model as model  # noqa: E402
+from run import verilator_build  # noqa: E402
 
 BEATS = 2731
 VERIFY_BEATS = 683
@@ -35,18 +36,10 @@ def check(name, ok, detail=""):
 
 
 def build():
-    os.makedirs(BUILD, exist_ok=True)
     sources = [os.path.join(ROOT, "rtl", f) for f in RTL]
     sources += [os.path.join(ROOT, "dv", "checkers", "sbd_capture_checker.sv"),
                 os.path.join(HERE, "tb_sbd_capture.sv")]
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--x-initial", "unique",
-           "--build-jobs", "2", "-j", "2", "--top-module", "tb_sbd_capture",
-           "-I" + os.path.join(ROOT, "rtl"), "--Mdir", os.path.join(BUILD, "obj")] + sources
-    log = open(os.path.join(BUILD, "build.log"), "w")
-    if subprocess.call(cmd, stdout=log, stderr=subprocess.STDOUT) != 0:
-        print("build failed, see build/capture/build.log")
-        return False
-    return True
+    return verilator_build(ROOT, BUILD, "tb_sbd_capture", sources) is not None
 
 
 # Stimulus

@@ -11,9 +11,10 @@ import numpy as np
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 HERE = os.path.join(ROOT, "dv", "unit", "correlator")
 BUILD = os.path.join(ROOT, "build", "correlator")
-sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")]
 
 import sbd_adapt_model as model  # noqa: E402
+from run import verilator_build  # noqa: E402
 
 RTL = ["sbd_ram_1r1w.v", "sbd_isqrt.v", "sbd_corr_schedule.v", "sbd_corr_tree.v",
        "sbd_corr_lane.v", "sbd_corr_basis.v", "sbd_correlator.v"]
@@ -157,18 +158,11 @@ def product_expect(gram, taps, vector, frac, residual):
 
 # Build and run
 
-def build(sources, obj, build_dir):
-    cmd = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2",
-           "-Wno-fatal", "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
-           "-I" + os.path.join(ROOT, "rtl"), "--top-module", TOP, "--Mdir", obj, "-o", TOP]
-    cmd += sources
-    log = os.path.join(build_dir, "build.log")
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=build_dir)
-    if result.returncode != 0:
-        print(open(log).read()[-3000:])
-        raise SystemExit("build failed, see %s" % log)
-    return os.path.join(obj, TOP)
+def build(sources, build_dir):
+    binary = verilator_build(ROOT, build_dir, TOP, sources)
+    if binary is None:
+        raise SystemExit("build failed, see %s" % os.path.join(build_dir, "build.log"))
+    return binary
 
 
 def make_cases(seed, short_last, full):
@@ -294,7 +288,7 @@ def main():
     sources = [os.path.join(ROOT, "dv", "checkers", name) for name in CHECKERS]
     sources += [os.path.join(ROOT, "rtl", name) for name in RTL]
     sources.append(os.path.join(HERE, TOP + ".sv"))
-    binary = build(sources, os.path.join(BUILD, "obj"), BUILD)
+    binary = build(sources, BUILD)
 
     cases = make_cases(args.seed, args.short, not args.no_full)
     stim = os.path.join(BUILD, "stim.txt")

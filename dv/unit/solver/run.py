@@ -12,9 +12,10 @@ import scipy.linalg
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 HERE = os.path.join(ROOT, "dv", "unit", "solver")
 BUILD = os.path.join(ROOT, "build", "solver")
-sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")]
 
 import sbd_adapt_model as model  # noqa: E402
+from run import verilator_build  # noqa: E402
 
 RTL = ["sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_ram_1r1w.v", "sbd_solver_mac.v",
        "sbd_solver_load.v", "sbd_solver_ctrl.v", "sbd_solver_vec.v", "sbd_solver_update.v",
@@ -157,18 +158,11 @@ def write_stim(path, cases):
 
 # Build and run
 
-def build(sources, obj, build_dir):
-    top = "tb_sbd_solver"
-    cmd = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2",
-           "-Wno-fatal", "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
-           "--top-module", top, "--Mdir", obj, "-o", top] + sources
-    log = os.path.join(build_dir, "build.log")
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=build_dir)
-    if result.returncode != 0:
-        print(open(log).read()[-3000:])
-        raise SystemExit("build failed, see %s" % log)
-    return os.path.join(obj, top)
+def build(sources, build_dir):
+    binary = verilator_build(ROOT, build_dir, "tb_sbd_solver", sources)
+    if binary is None:
+        raise SystemExit("build failed, see %s" % os.path.join(build_dir, "build.log"))
+    return binary
 
 
 def signed(value, width):
@@ -350,7 +344,7 @@ def main():
     stim = os.path.join(args.build, "stim.txt")
     log = os.path.join(args.build, "results.txt")
     write_stim(stim, cases)
-    binary = build(sources, os.path.join(args.build, "obj"), args.build)
+    binary = build(sources, args.build)
     result = subprocess.run([binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed,
                              "+stim=" + stim, "+out=" + log], capture_output=True, text=True,
                             cwd=args.build)

@@ -11,9 +11,10 @@ import numpy as np
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 HERE = os.path.join(ROOT, "dv", "unit", "tablegen")
 BUILD = os.path.join(ROOT, "build", "tablegen")
-sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")]
 
 import sbd_adapt_model as model  # noqa: E402
+from run import verilator_build  # noqa: E402
 
 RTL = ["sbd_sqrt_rom.v", "sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_tablegen.v"]
 TABLES = 8
@@ -130,18 +131,11 @@ def write_stim(path, cases):
 
 # Build and run
 
-def build(top, sources, obj, build_dir):
-    cmd = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2",
-           "-Wno-fatal", "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
-           "-I" + os.path.dirname(sources[0]), "--top-module", top, "--Mdir", obj, "-o", top]
-    cmd += sources
-    log = os.path.join(build_dir, top + "_build.log")
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=build_dir)
-    if result.returncode != 0:
-        print(open(log).read()[-3000:])
-        raise SystemExit("build of %s failed, see %s" % (top, log))
-    return os.path.join(obj, top)
+def build(top, sources, folder):
+    binary = verilator_build(ROOT, folder, top, ["-I" + os.path.dirname(sources[0])] + sources)
+    if binary is None:
+        raise SystemExit("build of %s failed, see %s" % (top, os.path.join(folder, "build.log")))
+    return binary
 
 
 def simulate(binary, args, seed):
@@ -262,7 +256,7 @@ def main():
 
     # Reciprocal square root on its own
     rsqrt_bin = build("tb_sbd_rsqrt", rtl[1:3] + [os.path.join(HERE, "tb_sbd_rsqrt.sv")],
-                      os.path.join(args.build, "obj_rsqrt"), args.build)
+                      os.path.join(args.build, "rsqrt"))
     result = simulate(rsqrt_bin, [], args.seed)
     summary = [line for line in result.stdout.splitlines() if line.startswith("rsqrt:")]
     print(summary[0] if summary else "rsqrt: no summary")
@@ -280,7 +274,7 @@ def main():
     log = os.path.join(args.build, "writes.txt")
     write_stim(stim, cases)
     tablegen_bin = build("tb_sbd_tablegen", rtl + [checker, os.path.join(HERE, "tb_sbd_tablegen.sv")],
-                         os.path.join(args.build, "obj_tablegen"), args.build)
+                         os.path.join(args.build, "tablegen"))
     result = simulate(tablegen_bin, ["+stim=" + stim, "+out=" + log], args.seed)
     if result.returncode != 0:
         print("simulation failed:\n" + result.stdout[-3000:] + result.stderr[-3000:])
