@@ -162,6 +162,26 @@ A transfer answers ``pslverr`` and changes nothing when:
 Registers
 ---------
 
+Every register is 32 bits wide. Bits outside the fields listed below read as
+zero and are ignored on write. The access types are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Access
+     - Behaviour
+   * - RW
+     - Reads return the last accepted value, or the reset value, unless the register says otherwise
+   * - RO
+     - A write answers ``pslverr`` and changes nothing
+   * - WO
+     - A write has the side effect given with the register, reads return zero
+   * - RC
+     - Saturating counter, a write of any value clears it
+   * - W1C
+     - A write clears the bits written as one and leaves the others
+
 Global registers
 ~~~~~~~~~~~~~~~~
 
@@ -188,7 +208,7 @@ Global registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - Interrupt status, see below
+     - ``[20:0]`` status per source, see Interrupt below
    * - 0x00C
      - ``IRQ_ENABLE``
      - RW
@@ -224,7 +244,7 @@ Chain registers
 ~~~~~~~~~~~~~~~
 
 Chain ``k`` (0 to 3) has its registers at ``0x100 + 0x100·k`` plus the offset
-below. Unused bits read as zero and are ignored on write.
+below.
 
 .. list-table::
    :header-rows: 1
@@ -300,17 +320,21 @@ below. Unused bits read as zero and are ignored on write.
      - WO
      - none
      - ``[1:0]`` lane of the commit point, a write requests the commit, reads return zero
+   * - 0x34
+     - ``GAIN_LIMIT``
+     - RW
+     - 24576
+     - Limit of ``|G|`` for the table generator, unsigned Q2.14, at most 32767
 
-RC counters are cleared by a write of any value. An increment in the same
-cycle as the clearing write is counted after the clear. Every counter stops
-at 2^32 - 1.
+An increment of an RC counter in the same cycle as its clearing write is
+counted after the clear. Every counter stops at 2^32 - 1. This holds for the
+chain counters above and for the discard counters of the adaptation engine.
 
 Adaptation engine registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These registers belong to the adaptation engine of the adaptation
-description. Chain register 0x34 is ``GAIN_LIMIT`` (RW, reset 24576, unsigned
-Q2.14 limit of ``|G|``, at most 32767).
+description.
 
 .. list-table::
    :header-rows: 1
@@ -477,9 +501,6 @@ readable after a stop has discarded them, until the next solve.
      - 2
      - read while the engine is idle
 
-The engine adds the interrupt sources ``ITER_DONE`` (bit 16), ``ROLLBACK``
-(17), ``SKIPPED`` (18), ``PIVOT_FAIL`` (19) and ``ALIGN_FAIL`` (20).
-
 The step field of ``SEQ_STATUS`` reads 0 (idle), 1 (select), 2 (capture),
 3 (align), 4 (correlate), 5 (solve), 6 (generate), 7 (verify before),
 8 (commit), 9 (verify after), 10 (decide) or 11 (initialise).
@@ -517,7 +538,9 @@ Interrupt
 
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. Each status
 bit is set by its event and cleared by writing one to it. An event in the same
-cycle as the clearing write leaves the bit set.
+cycle as the clearing write leaves the bit set. The datapath sources have one
+bit per chain, chain ``k`` in bit ``base + k``, and the engine sources one bit
+each.
 
 .. list-table::
    :header-rows: 1
@@ -525,19 +548,34 @@ cycle as the clearing write leaves the bit set.
 
    * - Bits
      - Name
-     - Set when, for chain ``k`` in bit ``base + k``
+     - Set when
    * - ``[3:0]``
      - ``ACT_SAT``
-     - An actuator output sample of an accepted beat saturated
+     - An actuator output sample of an accepted beat of chain ``k`` saturated
    * - ``[7:4]``
      - ``CFR_DROP``
-     - ``CFR_DROP1`` or ``CFR_DROP2`` counted a dropped peak
+     - ``CFR_DROP1`` or ``CFR_DROP2`` of chain ``k`` counted, residual samples included
    * - ``[11:8]``
      - ``CFR_RESID``
-     - ``CFR_RESID`` counted a sample
+     - ``CFR_RESID`` of chain ``k`` counted a sample
    * - ``[15:12]``
      - ``LATE_COMMIT``
-     - A commit point was already earlier than the first beat that could take it
+     - A commit point of chain ``k`` was already earlier than the first beat that could take it
+   * - 16
+     - ``ITER_DONE``
+     - An iteration finished, with its tables kept or rolled back
+   * - 17
+     - ``ROLLBACK``
+     - A committed iteration was rolled back
+   * - 18
+     - ``SKIPPED``
+     - A chain was skipped because its capture was still discarded after the last try
+   * - 19
+     - ``PIVOT_FAIL``
+     - The solver met a pivot that is not positive and aborted the iteration
+   * - 20
+     - ``ALIGN_FAIL``
+     - The delay search of a main capture failed and aborted the iteration
 
 Event timing
 ~~~~~~~~~~~~
