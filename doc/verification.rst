@@ -149,3 +149,66 @@ Planned tests
      - retries and skips, alignment at the longest delay, stops before and after the commit
    * - Resets
      - reset in every sequencer step, each interrupt source raised at the top level
+
+Registers, interrupts and reset
+-------------------------------
+
+These cases take their register offsets, field masks and reset values from
+the C register header, which the cases read and evaluate, so a header that
+drifts from the register map fails them. Expected read values and ``pslverr``
+come from the register tables of the interface specification and are also
+checked against the reference model. The ``sbd_irq_checker`` bound into
+``sbd_dpd`` follows the accepted ``IRQ_ENABLE`` writes at the APB port and,
+at every read of ``IRQ_STATUS``, requires ``irq`` in the setup cycle to equal
+the OR of the status read and the enable in force. It runs in every
+top-level and closed-loop case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``dir_header_fields``
+     - every writable field of every register written alone and all together
+       through the header names, with ones in the unused bits, and read back,
+       the limits of ``REFINE``, ``COMMIT_LEAD`` and ``GAIN_LIMIT``, the RC
+       clears, the table and pulse address steps and a commit through the
+       lane field
+   * - ``dir_gain_limit_upper``
+     - a ``GAIN_LIMIT`` write above 16 bits is refused as above the limit
+   * - ``dir_irq_sources``
+     - each of the 16 datapath status bits raised by its own event (a dropped
+       peak, residual samples, a late commit, a saturated beat), first masked,
+       then enabled alone, then cleared by W1C, with ``irq`` compared in every
+       cycle
+   * - ``reset_cfr``
+     - resets with blocks in both searches, an allocation in the first reset
+       cycle and generators of both stages playing, then every generator free
+       and the pulse kept
+   * - ``reset_actuator``
+     - resets with a commit pending far ahead, a swap point inside the reset,
+       a swap just before it, bypass cleared and set in flight and a late
+       commit, then bypass on, bank 0 and no swap at the old points
+   * - ``irq_skip_align``
+     - ``SKIPPED`` from a capture below the power floor and ``ALIGN_FAIL`` from
+       a peak-to-mean ratio the model says no capture reaches, each masked,
+       enabled and cleared, with the discard counters and the skip field
+   * - ``irq_pivot``
+     - ``PIVOT_FAIL`` from a low-level capture whose accumulators have empty
+       columns, coefficients kept
+   * - ``irq_done_rollback``
+     - ``ITER_DONE`` and ``ROLLBACK`` from a verify capture after the commit
+       that stays below the power floor, old bank and coefficients restored
+   * - ``reset_sequencer``
+     - a reset in each of the eleven sequencer steps, then a whole iteration
+
+After every reset the first APB transfer has its setup phase in the first
+cycle after reset, while the beat offered in that cycle must not be taken.
+Every register with a reset value is read back, and a stream window checks
+that nothing from before the reset reaches ``m_dac_data`` and that the
+bypassed stream is the input 148 cycles on.
+
+The stream cases run with ``python3 dv/tests/run.py --only NAME``, and the
+closed-loop ones with ``python3 dv/tests/loop_irq.py`` and
+``python3 dv/tests/loop_reset.py``. The testbench cannot drive an APB
+transfer inside reset, so there only ``pready`` low is checked.
