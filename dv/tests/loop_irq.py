@@ -26,6 +26,7 @@ SKIP_CHAIN = 0
 ALIGN_CHAIN = 1
 PIVOT_CHAIN = 2
 ROLLBACK_CHAIN = 3
+STOP_CHAIN = 2
 ALIGN_RATIO_MAX = 0xFF
 # Below 128 counts a2 and a3 round to zero, so columns of A are empty
 PIVOT_RMS = 0.005
@@ -153,6 +154,20 @@ def skip_align_script():
     irq_steps(script, tag, H.SBD_IRQ_ALIGN_FAIL)
     lc.read_memory(script, ALIGN_CHAIN, H.SBD_MEM_Z, 3 * lc.CAPTURE_BEATS, tag)
     lc.read_memory(script, ALIGN_CHAIN, H.SBD_MEM_Y, 3 * lc.CAPTURE_BEATS, tag)
+    script.write(H.SBD_REG_ALIGN_RATIO, H.SBD_RST_ALIGN_RATIO)
+
+    # A stop in the capture step is pending until the step ends
+    tag = "stop"
+    arm(script, 0)
+    single(script, tag, STOP_CHAIN)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, H.SBD_STEP_CAPTURE,
+                lc.STEP_TIMEOUT, label=(tag, "capture"))
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "stopping"))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=(tag, "idle"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "status"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
     return script
 
 
@@ -176,6 +191,17 @@ def check_skip_align(groups, check, folder):
     check_discards(check, "align", regs, {})
     check_idle(check, "align", regs)
     check("align/iter_cycles", regs["iter_cycles"] == 0, f"ITER_CYCLES {regs['iter_cycles']}")
+
+    regs = groups["stop"]["regs"]
+    stopping = regs["stopping"]
+    check("stop/pending", stopping & H.SBD_SEQ_STATUS_STOP and stopping & H.SBD_SEQ_STATUS_BUSY
+          and stopping & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_CAPTURE,
+          f"SEQ_STATUS {stopping:08x} after the stop")
+    status = regs["status"]
+    check("stop/idle", status & (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STOP
+                                 | H.SBD_SEQ_STATUS_STEP_MASK) == 0, f"SEQ_STATUS {status:08x}")
+    failures = H.SBD_IRQ_SKIPPED | H.SBD_IRQ_PIVOT_FAIL | H.SBD_IRQ_ALIGN_FAIL
+    check("stop/no_failure", not regs["irq"] & failures, names(regs["irq"] & ENGINE))
 
 
 # Pivot failure

@@ -72,9 +72,11 @@ def reset_reads(script, tag, chain):
                             ("ACT_TAPS", H.SBD_RST_ACT_TAPS), ("ACT_STATUS", 0),
                             ("COMMIT_BEAT", 0), ("GAIN_LIMIT", H.SBD_RST_GAIN_LIMIT)):
             expected.append((H.SBD_CHAIN_REG(k, getattr(H, "SBD_REG_" + name)), value))
-    for addr, value in expected:
+    # The beat counter is zero in the first cycle after reset, the setup cycle
+    # of the first read, and reads are two cycles apart
+    for position, (addr, value) in enumerate(expected):
         if value is None:
-            script.read(addr, label=(tag, "beat_count"))
+            script.read(addr, MAX32, 2 * (position + 1), label=(tag, "beat_count"))
         else:
             script.read(addr, MAX32, value)
     script.at(script.cycle + DUMP_LENGTH)
@@ -181,8 +183,8 @@ def check_sequencer(groups, check, folder, stims):
         regs, cycles = group["regs"], group["cycles"]
         check(f"{tag}/reached", regs["step"] & H.SBD_SEQ_STATUS_STEP_MASK == step
               and regs["step"] & H.SBD_SEQ_STATUS_BUSY, f"SEQ_STATUS {regs['step']:08x}")
-        check(f"{tag}/beat_count", regs["beat_count"] < 200,
-              f"BEAT_COUNT {regs['beat_count']} soon after the reset")
+        check(f"{tag}/beat_count", regs["beat_count"] == 10,
+              f"BEAT_COUNT {regs['beat_count']} in the tenth cycle after the reset")
         first = cycles["after_reset"] - 1
         if index < len(windows):
             check_dump(check, tag, windows[index], first, stims)
