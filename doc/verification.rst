@@ -189,10 +189,14 @@ top-level and closed-loop case.
      - resets with a commit pending far ahead, a swap point inside the reset,
        a swap just before it, bypass cleared and set in flight and a late
        commit, then bypass on, bank 0 and no swap at the old points
+   * - ``reset_edges``
+     - a commit, a CFR enable and a threshold written in the last cycles
+       before reset, then a second reset one cycle after the first
    * - ``irq_skip_align``
      - ``SKIPPED`` from a capture below the power floor and ``ALIGN_FAIL`` from
        a peak-to-mean ratio the model says no capture reaches, each masked,
-       enabled and cleared, with the discard counters and the skip field
+       enabled and cleared, with the discard counters and the skip field, and
+       a stop pending in the capture step
    * - ``irq_pivot``
      - ``PIVOT_FAIL`` from a low-level capture whose accumulators have empty
        columns, coefficients kept

@@ -16,8 +16,10 @@ ALLOC2 = 105
 BUSY = 51
 NAME_OFS = 137
 
-# Noise radius that keeps every sample in table entry 0
+# Noise radius that keeps every sample in table entry 0, and a second entry
+# for the CFR pulses that rise above it
 RADIUS = 4000
+ENTRIES_LOADED = 2
 
 
 # Registers before and after a reset
@@ -57,7 +59,7 @@ def reset_reads(case):
             case.read(H.SBD_CHAIN_REG(chain, getattr(H, "SBD_REG_" + name)), value)
 
 
-def check_bypass_after(case, rst, first):
+def check_bypass_after(case, rst, first, stream=True):
     """Nothing from before the reset comes out, and the bypassed stream is the input after it.
 
     The comparison stops where the next reset, bypass clear or CFR enable can
@@ -78,6 +80,8 @@ def check_bypass_after(case, rst, first):
                 ends.append(cmd[1] + 1 - NAME_OFS)
             elif cmd[0] == "W" and cmd[2] >= 0x100 and cmd[2] & 0xFF == CFR_CTRL and cmd[3] & 3:
                 ends.append(cmd[1] - 68 - 22)
+        if not stream:
+            return
         last = min(ends)
         require(last > first + 50, f"no bypassed stream to compare after the reset at {rst}")
         beats = slice(first + 1, last)
@@ -180,7 +184,7 @@ def reset_cfr():
 # Actuator states
 
 def entry_tables(rng):
-    """Tables of entry 0 only, table 0 near unity and small memory terms."""
+    """Flat tables, table 0 near unity and small memory terms."""
     tables = []
     for table in range(8):
         if table == 0:
@@ -198,7 +202,8 @@ def load_entry_tables(case, chain, tables):
         if word(gain) != case.tbl_gain:
             case.write(TBL_GAIN, word(gain))
             case.tbl_gain = word(gain)
-        case.write(TBL_SLOPE, word(slope))
+        for _ in range(ENTRIES_LOADED):
+            case.write(TBL_SLOPE, word(slope))
 
 
 def commit_at(case, chain, lane, beat, at):
@@ -279,7 +284,46 @@ def reset_actuator():
     return case.finish()
 
 
+def reset_edges():
+    """Writes in the last cycle before reset, and a second reset one cycle after the first."""
+    case = Case(1200, 43)
+    case.noise(range(CHAINS), 0, case.cycles, RADIUS)
+    load_pulse(case, 1, cfr_pulse())
+    dirty_registers(case)
+    for chain in range(CHAINS):
+        load_entry_tables(case, chain, entry_tables(case.rng))
+
+    # Access phases in the cycle before reset: a commit, a CFR enable and a clear
+    rst = case.now + 20
+    case.write(reg(0, COMMIT_BEAT), rst + 30, at=rst - 7)
+    case.write(reg(1, CFR_THR1), 3000, at=rst - 5)
+    case.write(reg(1, CFR_CTRL), 0x01, at=rst - 3)
+    case.write(reg(0, COMMIT), 1, at=rst - 1)
+    case.reset(rst, 2)
+
+    # One cycle out of reset, with a beat offered, then reset again
+    rst2 = rst + 3
+    case.reset(rst2, 1)
+    first = rst2 + 1
+    reset_reads(case)
+    case.skip_to(rst + 40)
+    for chain in range(CHAINS):
+        case.read(reg(chain, ACT_STATUS), 0)
+    check_bypass_after(case, rst, rst + 2, stream=False)
+    check_bypass_after(case, rst2, first)
+
+    # Everything works again: tables swapped in, CFR on
+    tables_active(case, case.rng, range(CHAINS), range(CHAINS))
+    cfr_setup(case, 1, 0x01, 3000)
+    case.skip_to(case.cycles - 20)
+    for chain in range(CHAINS):
+        case.read(reg(chain, ACT_STATUS))
+    require(case.now < case.cycles, f"reset edge case needs {case.now} cycles")
+    return case.finish()
+
+
 CASES = [
     ("reset_cfr", reset_cfr),
     ("reset_actuator", reset_actuator),
+    ("reset_edges", reset_edges),
 ]

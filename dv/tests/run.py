@@ -247,6 +247,8 @@ SUITES = {
     "loop_baseline": [sys.executable, "dv/tests/loop.py", "baseline"],
     "loop_adapt": [sys.executable, "dv/tests/loop.py", "adapt"],
     "adapt_checks": [sys.executable, "dv/tests/loop_cases.py"],
+    "loop_irq": [sys.executable, "dv/tests/loop_irq.py"],
+    "loop_reset": [sys.executable, "dv/tests/loop_reset.py"],
 }
 
 
