@@ -249,6 +249,9 @@ SUITES = {
     "adapt_checks": [sys.executable, "dv/tests/loop_cases.py"],
     "loop_irq": [sys.executable, "dv/tests/loop_irq.py"],
     "loop_reset": [sys.executable, "dv/tests/loop_reset.py"],
+    "loop_access": [sys.executable, "dv/tests/loop_access.py", "--only", "engine_access_rules"],
+    "loop_refused_read": [sys.executable, "dv/tests/loop_access.py", "--only",
+                          "engine_refused_read"],
 }
 
 
