@@ -205,6 +205,19 @@ top-level and closed-loop case.
        that stays below the power floor, old bank and coefficients restored
    * - ``reset_sequencer``
      - a reset in each of the eleven sequencer steps, then a whole iteration
+   * - ``engine_access_rules``
+     - with the engine idle, memory numbers above 6 and writes to memories
+       other than the current coefficients refused, every memory readable
+       and the word stepping on accepted accesses only. In the correlate step,
+       start, initialise and mode 3 refused, and for the chain under
+       adaptation taps, shift, gain limit, table and coefficient writes
+       refused while setting bypass and reading the current and previous
+       coefficients are taken. The same writes taken for another chain, and
+       for the same chain once the engine is idle. A stop ignored during
+       initialise
+   * - ``engine_refused_read``
+     - reads of the capture, accumulator, pending and solution memories
+       refused while the engine runs, returning zero without stepping the word
 
 After every reset the first APB transfer has its setup phase in the first
 cycle after reset, while the beat offered in that cycle must not be taken.
@@ -213,6 +226,6 @@ that nothing from before the reset reaches ``m_dac_data`` and that the
 bypassed stream is the input 148 cycles on.
 
 The stream cases run with ``python3 dv/tests/run.py --only NAME``, and the
-closed-loop ones with ``python3 dv/tests/loop_irq.py`` and
-``python3 dv/tests/loop_reset.py``. The testbench cannot drive an APB
+closed-loop ones with ``python3 dv/tests/loop_irq.py``,
+``python3 dv/tests/loop_reset.py`` and ``python3 dv/tests/loop_access.py``. The testbench cannot drive an APB
 transfer inside reset, so there only ``pready`` low is checked.
