@@ -204,7 +204,8 @@ top-level and closed-loop case.
      - ``ITER_DONE`` and ``ROLLBACK`` from a verify capture after the commit
        that stays below the power floor, old bank and coefficients restored
    * - ``reset_sequencer``
-     - a reset in each of the eleven sequencer steps, then a whole iteration
+     - a reset in each of the eleven sequencer steps and with a stop pending,
+       then a whole iteration
    * - ``engine_access_rules``
      - with the engine idle, memory numbers above 6 and writes to memories
        other than the current coefficients refused, every memory readable

@@ -144,6 +144,17 @@ def sequencer_script():
         reset_reads(script, tag, chain)
         configure(script)
 
+    # A stop still pending at the end of correlate
+    tag = "stop_pending"
+    chain = 2
+    prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, 12))
+    run_to_step(script, tag, chain, H.SBD_STEP_CORRELATE)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "stopping"))
+    script.reset(RESET_LENGTH)
+    reset_reads(script, tag, chain)
+    configure(script)
+
     # A whole iteration after the last reset
     tag = "after"
     chain = 1
@@ -175,7 +186,8 @@ def check_dump(check, tag, window, first, stims):
 
 def check_sequencer(groups, check, folder, stims):
     windows = loop.read_dumps(folder)
-    check("dump_windows", len(windows) == len(STEP_NAMES) and all(w["complete"] for w in windows),
+    check("dump_windows", len(windows) == len(STEP_NAMES) + 1
+          and all(w["complete"] for w in windows),
           f"{len(windows)} windows")
     for index, step in enumerate(sorted(STEP_NAMES)):
         tag = STEP_NAMES[step]
@@ -188,6 +200,14 @@ def check_sequencer(groups, check, folder, stims):
         first = cycles["after_reset"] - 1
         if index < len(windows):
             check_dump(check, tag, windows[index], first, stims)
+    regs = groups["stop_pending"]["regs"]
+    stopping = regs["stopping"]
+    check("stop_pending/pending", stopping & H.SBD_SEQ_STATUS_STOP
+          and stopping & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_CORRELATE,
+          f"SEQ_STATUS {stopping:08x} before the reset")
+    if len(windows) > len(STEP_NAMES):
+        check_dump(check, "stop_pending", windows[len(STEP_NAMES)],
+                   groups["stop_pending"]["cycles"]["after_reset"] - 1, stims)
     regs = groups["after"]["regs"]
     li.started(check, "after", regs)
     bits = regs["irq"] & li.ENGINE
