@@ -2,7 +2,7 @@
 import numpy as np
 
 from cases_directed import (CFR_CTRL, CFR_THR1, CFR_THR2, ACT_CTRL, COMMIT, COMMIT_BEAT,
-                            CHAINS, DP_LAT, IRQ_ENABLE, IRQ_STATUS, LANES, TBL_ADDR, TBL_GAIN,
+                            CHAINS, DP_LAT, IRQ_ENABLE, IRQ_STATUS, TBL_ADDR, TBL_GAIN,
                             TBL_SLOPE, Case, cfr_pulse, load_pulse, reg, require, word)
 
 IRQ_MASK = 0x1FFFFF
@@ -12,8 +12,7 @@ ACT_SAT, CFR_DROP, CFR_RESID, LATE_COMMIT = 0, 4, 8, 12
 DROP_VISIBLE = 38
 # Residual and saturation of beat c are visible in cycle c + 149
 SAMPLE_VISIBLE = DP_LAT + 1
-# Stage 2 entry and actuator input, relative to the input beat
-STAGE2_ENTRY = 68
+# Actuator input, relative to the input beat
 ACT_INPUT = 136
 LATE_VISIBLE = 3
 

@@ -9,11 +9,9 @@ from cases_header import load_header
 
 H = load_header()
 
-# Stage 1 allocates block j in cycle 2j + 37, stage 2 in 2j + 105, and a
-# generator is busy for the 51 cycles after its allocation
+# Stage 1 allocates block j in cycle 2j + 37 and stage 2 in 2j + 105
 ALLOC1 = 37
 ALLOC2 = 105
-BUSY = 51
 NAME_OFS = 137
 
 # Noise radius that keeps every sample in table entry 0, and a second entry

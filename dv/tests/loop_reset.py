@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Closed-loop reset in every sequencer step, then an access and a beat in the first cycle after it."""
 import argparse
-import os
 import sys
 
 import numpy as np
