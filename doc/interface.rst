@@ -324,7 +324,7 @@ below.
      - ``GAIN_LIMIT``
      - RW
      - 24576
-     - Limit of ``|G|`` for the table generator, unsigned Q2.14, at most 32767
+     - ``[15:0]`` limit of ``|G|`` for the table generator, unsigned Q2.14, at most 32767
 
 An increment of an RC counter in the same cycle as its clearing write is
 counted after the clear. Every counter stops at 2^32 - 1. This holds for the
@@ -508,7 +508,9 @@ The step field of ``SEQ_STATUS`` reads 0 (idle), 1 (select), 2 (capture),
 Engine access rules
 ~~~~~~~~~~~~~~~~~~~
 
-These writes answer ``pslverr`` and change nothing:
+These accesses answer ``pslverr`` and change nothing, and a refused read
+returns zero. Limits apply to the field value, after the unused bits are
+dropped (``GAIN_LIMIT`` = 0x10000 writes 0):
 
 - ``SEQ_CTRL`` with mode 3, ``REFINE`` above 20, ``COMMIT_LEAD`` above 256,
   and ``GAIN_LIMIT`` above 32767 or while an iteration owns its chain;

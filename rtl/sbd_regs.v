@@ -240,7 +240,8 @@ module sbd_regs (
 
   assign s_apb_pready        = rst_n;
   assign s_apb_pslverr       = access_reg & err;
-  assign s_apb_prdata        = rdata_reg;
+  // Refusal is decided in the access phase, after the read data was taken
+  assign s_apb_prdata        = s_apb_pslverr ? {DATA_W{1'b0}} : rdata_reg;
 
   wire [     G_REGS-1:0] global_wr = {G_REGS{write_ok}} & global_sel_reg;
   wire [     C_REGS-1:0] chain_reg_wr = {C_REGS{write_ok}} & chain_reg_sel_reg;

@@ -566,10 +566,10 @@ class _Segment:
                 elif off == REG_GAIN_LIMIT:
                     rdata = r["gain_limit"]
                     if write and strb == 0xF:
-                        if (data & 0xFFFF) > 0x7FFF or data >> 16:
+                        if (data & 0xFFFF) > 0x7FFF:
                             ok = False
                         else:
-                            r["gain_limit"] = data
+                            r["gain_limit"] = data & 0xFFFF
                 elif off == REG_COMMIT:
                     rdata = 0
                     if write and strb == 0xF:

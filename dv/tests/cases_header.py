@@ -279,14 +279,16 @@ def header_fields():
 
 
 def gain_limit_upper():
-    """GAIN_LIMIT values above 16 bits are above the limit too."""
+    """Bits above the GAIN_LIMIT field are dropped before the limit check."""
     h = load_header()
-    case = Case(120, 22)
+    case = Case(160, 22)
     for chain in range(CHAINS):
         limit = h.SBD_CHAIN_REG(chain, h.SBD_REG_GAIN_LIMIT)
         case.write(limit, 0x5555)
-        case.write(limit, 1 << (16 + chain), err=True)
-        case.read(limit, 0x5555)
+        case.write(limit, 1 << (16 + chain))
+        case.read(limit, 0)
+        case.write(limit, (1 << (16 + chain)) | 0x8000, err=True)
+        case.read(limit, 0)
     return case.finish()
 
 
