@@ -31,6 +31,10 @@ rtl/sbd_corr_readback.v
 rtl/sbd_correlator.v
 rtl/sbd_rsqrt_seed.v
 rtl/sbd_rsqrt.v
+rtl/sbd_solver_shift.v
+rtl/sbd_solver_len.v
+rtl/sbd_solver_norm.v
+rtl/sbd_solver_exp_min.v
 rtl/sbd_solver_load.v
 rtl/sbd_solver_mac.v
 rtl/sbd_solver_ctrl.v

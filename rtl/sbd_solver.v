@@ -549,6 +549,7 @@ module sbd_solver (
   ) u_update (
       .clk         (clk),
       .rst_n       (rst_n),
+      .clear       (load_start),
       .coef        (coef),
       .coef_pending(coef_pending),
       .busy        (update_busy),

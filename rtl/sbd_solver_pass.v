@@ -1,8 +1,9 @@
-// Vector passes of the refinement. A pass walks the 24 entries through a
-// five-stage pipeline (operands, products, alignment, write-back, and the
-// per-entry normalisation into the vector file) and accumulates one real
-// inner product. The vectors x, p and r and their exponents live here, and
-// the sequencer picks the pass and supplies the scalars alpha and beta.
+// Vector passes of the refinement. A pass streams the 24 entries through one
+// pipeline: operands and their scaling, four products, the alignment of the
+// increments, the sums with write-back, and the normalisation of r or dc into
+// the vector file, while it accumulates one real inner product. The vectors
+// x, p and r and their exponents live here, and the sequencer picks the pass
+// and supplies the scalars alpha and beta.
 module sbd_solver_pass #(
     parameter N       = 24,
     parameter VEC_W   = 28,
@@ -11,8 +12,10 @@ module sbd_solver_pass #(
     parameter V_W     = 35,
     parameter FIELD_W = 96,
     parameter PW      = 24,
+    parameter MW      = 25,
     parameter SE_W    = 12,
-    parameter DOT_W   = 50
+    parameter DOT_W   = 50,
+    parameter LEN_W   = 7
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -35,9 +38,13 @@ module sbd_solver_pass #(
     input  wire [     SE_W-1:0] beta_e,
     input  wire                 beta_zero,
     output wire [    DOT_W-1:0] dot,
+    output wire [       MW-1:0] dot_mant,
+    output wire [      LEN_W:0] dot_shift,
     output wire [     SE_W-1:0] sigma_base,
     output wire [     SE_W-1:0] rho_base,
     // Sources
+    output wire                 acc_rd_en,
+    output wire [          8:0] acc_rd_addr,
     input  wire [2*FIELD_W-1:0] acc_rd_data,
     output wire [          4:0] x0_index,
     input  wire [    2*V_W-1:0] x0_fixed,
@@ -53,33 +60,36 @@ module sbd_solver_pass #(
 );
 
   localparam integer RW = 48;
-  localparam integer MW = 25;
   localparam integer PROD_W = 2 * MW;
   localparam integer DOT_DROP = 4;
-  localparam integer LEN_W = 7;
   localparam integer INC_X_W = V_W + 2;
   localparam integer INC_R_W = RW + 1;
   localparam integer GUARD = 2;
+  localparam integer TERM_W = PW + GUARD + 2;
+  localparam integer DIFF_W = V_W + 1;
 
-  // Widths and exponent constants in the types they are used with
+  // Stages counted from the issue cycle, x0 arrives at S_OPERAND
+  localparam integer S_READ = 3;
+  localparam integer S_OPERAND = 4;
+  localparam integer S_MUL = 7;
+  localparam integer S_ALIGN = 9;
+  localparam integer S_SUM = 11;
+  localparam integer S_WRITE = 13;
+  localparam integer S_LEN = 14;
+  localparam integer S_NORM = 15;
+  localparam integer LAST_STAGE = S_NORM;
+
   localparam [LEN_W-1:0] W_P = PW[LEN_W-1:0];
-  localparam [LEN_W-1:0] W_M = MW[LEN_W-1:0];
-  localparam [LEN_W-1:0] W_V = V_W[LEN_W-1:0];
-  localparam [LEN_W-1:0] W_R = RW[LEN_W-1:0];
-  localparam [LEN_W-1:0] W_IX = INC_X_W[LEN_W-1:0];
-  localparam [LEN_W-1:0] W_IR = INC_R_W[LEN_W-1:0];
-  localparam [LEN_W-1:0] W_VEC = VEC_W[LEN_W-1:0];
-  localparam [LEN_W-1:0] W_T = 7'd28;
   localparam [LEN_W-1:0] W_TOP = 7'd46;
-  localparam signed [SE_W-1:0] MANT_TOP = 12'sd23;
   localparam signed [SE_W-1:0] MANT_NEXT = 12'sd22;
+  localparam signed [SE_W-1:0] MANT_TOP = 12'sd23;
   localparam signed [SE_W-1:0] S_GUARD = 12'sd2;
   localparam signed [SE_W-1:0] S_DROP = 12'sd4;
   localparam signed [SE_W-1:0] S_SPLIT = 12'sd4;
   localparam signed [SE_W-1:0] S_DIR_P = 12'sd47;
-
-  localparam [EXP_W-1:0] EXP_ZERO = {1'b0, {(EXP_W - 1) {1'b1}}};
   localparam signed [SE_W-1:0] SE_ZERO = 0;
+  localparam [8:0] RESULT_BASE = 9'd384;
+  localparam [EXP_W-1:0] EXP_ZERO = {1'b0, {(EXP_W - 1) {1'b1}}};
 
   // Passes
   localparam [2:0] P_COPY = 3'd0;
@@ -91,100 +101,6 @@ module sbd_solver_pass #(
   localparam [2:0] P_OUT = 3'd6;
   localparam [2:0] P_DIFF = 3'd7;
 
-  // Bits needed for a signed value
-  function automatic [LEN_W-1:0] signed_len;
-    input [FIELD_W-1:0] value;
-    integer bit_index;
-    begin
-      signed_len = 1;
-      for (bit_index = 0; bit_index < FIELD_W - 1; bit_index = bit_index + 1) begin
-        if (value[bit_index] != value[FIELD_W-1]) begin
-          signed_len = bit_index[LEN_W-1:0] + 7'd2;
-        end
-      end
-    end
-  endfunction
-
-
-  // value * 2^amount, arithmetic on the right, saturating on the left
-  function automatic [FIELD_W-1:0] scale_by;
-    input signed [FIELD_W-1:0] value;
-    input signed [SE_W-1:0] amount;
-    input [LEN_W-1:0] width;
-    reg signed [FIELD_W-1:0] limit;
-    begin
-      limit = ({{(FIELD_W - 1) {1'b0}}, 1'b1} <<< (width - 1'b1)) - 1;
-      if (amount >= 0) begin
-        if (amount >= $signed({{(SE_W - LEN_W) {1'b0}}, width})) begin
-          scale_by = value == 0 ? {FIELD_W{1'b0}} : value < 0 ? ~limit : limit;
-        end else if ((value <<< amount) >>> amount != value) begin
-          scale_by = value < 0 ? ~limit : limit;
-        end else begin
-          scale_by = value <<< amount;
-        end
-      end else if (amount <= -$signed(FIELD_W[SE_W-1:0])) begin
-        scale_by = value < 0 ? {FIELD_W{1'b1}} : {FIELD_W{1'b0}};
-      end else begin
-        scale_by = value >>> (-amount);
-      end
-      if ($signed(scale_by) > limit) begin
-        scale_by = limit;
-      end else if ($signed(scale_by) < ~limit) begin
-        scale_by = ~limit;
-      end
-    end
-  endfunction
-
-  // Sign extension to the working width
-  function automatic signed [FIELD_W-1:0] ext24;
-    input [23:0] value;
-    begin
-      ext24 = {{(FIELD_W - 24) {value[23]}}, value};
-    end
-  endfunction
-
-  function automatic signed [FIELD_W-1:0] ext28;
-    input [27:0] value;
-    begin
-      ext28 = {{(FIELD_W - 28) {value[27]}}, value};
-    end
-  endfunction
-
-  function automatic signed [FIELD_W-1:0] ext29;
-    input [28:0] value;
-    begin
-      ext29 = {{(FIELD_W - 29) {value[28]}}, value};
-    end
-  endfunction
-
-  function automatic signed [FIELD_W-1:0] ext35;
-    input [34:0] value;
-    begin
-      ext35 = {{(FIELD_W - 35) {value[34]}}, value};
-    end
-  endfunction
-
-  function automatic signed [FIELD_W-1:0] ext38;
-    input [37:0] value;
-    begin
-      ext38 = {{(FIELD_W - 38) {value[37]}}, value};
-    end
-  endfunction
-
-  function automatic signed [FIELD_W-1:0] ext48;
-    input [47:0] value;
-    begin
-      ext48 = {{(FIELD_W - 48) {value[47]}}, value};
-    end
-  endfunction
-
-  function automatic signed [FIELD_W-1:0] ext50;
-    input [49:0] value;
-    begin
-      ext50 = {{(FIELD_W - 50) {value[49]}}, value};
-    end
-  endfunction
-
   // Vectors
   reg signed [V_W-1:0] x_i_reg[0:N-1];
   reg signed [V_W-1:0] x_q_reg[0:N-1];
@@ -195,18 +111,52 @@ module sbd_solver_pass #(
   reg signed [SE_W-1:0] p_exp_reg;
   reg signed [SE_W-1:0] r_exp_reg;
   reg signed [SE_W-1:0] z_exp_reg;
+  reg signed [EXP_W:0] z_min_reg;
   reg [LEN_W-1:0] q_len_reg;
   reg [LEN_W-1:0] r_len_reg;
   reg [LEN_W-1:0] r_len_next_reg;
   reg [LEN_W-1:0] x_len_reg;
-  reg signed [EXP_W:0] z_min_reg;
   reg signed [DOT_W-1:0] dot_reg;
 
-  // Solution exponents of the vector file
+  // Pipeline control
+  reg [LAST_STAGE:1] valid_reg;
+  reg [4:0] index_reg[1:LAST_STAGE];
+  reg [2:0] pass_reg[1:LAST_STAGE];
+  integer stage;
+  integer keep;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {LAST_STAGE{1'b0}};
+    end else begin
+      valid_reg <= {valid_reg[LAST_STAGE-1:1], issuing};
+    end
+  end
+
+  always @(posedge clk) begin
+    index_reg[1] <= index;
+    pass_reg[1]  <= pass;
+    for (stage = 2; stage <= LAST_STAGE; stage = stage + 1) begin
+      index_reg[stage] <= index_reg[stage-1];
+      pass_reg[stage]  <= pass_reg[stage-1];
+    end
+  end
+
+  function automatic stage_is;
+    input integer at_stage;
+    input [2:0] at_pass;
+    begin
+      stage_is = valid_reg[at_stage] && pass_reg[at_stage] == at_pass;
+    end
+  endfunction
+
+  // Solution exponents of the vector file and their minimum
   wire signed [VEC_W-1:0] file_i[0:N-1];
   wire signed [VEC_W-1:0] file_q[0:N-1];
   wire signed [EXP_W:0] file_sol_exp[0:N-1];
   wire file_zero[0:N-1];
+  wire [EXP_W:0] file_min;
+  wire signed [SE_W-1:0] file_min_wide = {{(SE_W - EXP_W - 1) {file_min[EXP_W]}}, file_min};
 
   genvar entry;
   generate
@@ -222,34 +172,37 @@ module sbd_solver_pass #(
     end
   endgenerate
 
-  reg signed [EXP_W:0] file_min;
-  integer scan;
-  always @(*) begin
-    file_min = {1'b0, EXP_ZERO};
-    for (scan = 0; scan < N; scan = scan + 1) begin
-      if (!file_zero[scan] && file_sol_exp[scan] < file_min) begin
-        file_min = file_sol_exp[scan];
-      end
-    end
-  end
+  sbd_solver_exp_min #(
+      .N      (N),
+      .EXP_W  (EXP_W),
+      .SHIFT_W(SHIFT_W)
+  ) u_file_min (
+      .clk      (clk),
+      .file_exp (file_exp),
+      .row_shift(row_shift),
+      .out_min  (file_min)
+  );
 
   // Correlator vector: x for the residual, p for the product
-  wire signed [PW-1:0] vec_p_i = p_i_reg[vec_addr];
-  wire signed [PW-1:0] vec_p_q = p_q_reg[vec_addr];
+  wire signed [ PW-1:0] vec_p_i = p_i_reg[vec_addr];
+  wire signed [ PW-1:0] vec_p_q = p_q_reg[vec_addr];
+  wire signed [V_W-1:0] vec_p_wide_i = {{(V_W - PW) {vec_p_i[PW-1]}}, vec_p_i};
+  wire signed [V_W-1:0] vec_p_wide_q = {{(V_W - PW) {vec_p_q[PW-1]}}, vec_p_q};
 
-  assign vec_data = product ? {
-    {(V_W - PW) {vec_p_q[PW-1]}}, vec_p_q, {(V_W - PW) {vec_p_i[PW-1]}}, vec_p_i
-  } : {x_q_reg[vec_addr], x_i_reg[vec_addr]};
+  assign vec_data = product ? {vec_p_wide_q, vec_p_wide_i} : {x_q_reg[vec_addr], x_i_reg[vec_addr]};
 
-
-  // Pass issue and its pipeline
-  reg [3:0] valid_reg;
-  reg [4:0] index_reg[1:4];
-  wire r_ram_rd = issuing && (pass == P_UPDATE || pass == P_RHO);
+  // Reads for the operand stage
+  wire [4:0] index_read = index_reg[S_READ];
+  wire [2:0] pass_read = pass_reg[S_READ];
+  wire r_ram_rd = valid_reg[S_READ] && (pass_read == P_UPDATE || pass_read == P_RHO);
   wire [2*RW-1:0] r_ram_data;
-  reg r_ram_wr;
-  reg [4:0] r_ram_wr_addr;
-  reg [2*RW-1:0] r_ram_wr_data;
+  wire r_ram_wr;
+  wire [2*RW-1:0] r_ram_wr_data;
+
+  assign acc_rd_en = valid_reg[S_READ] && (pass_read == P_LEN || pass_read == P_SIGMA
+                                            || pass_read == P_UPDATE);
+  assign acc_rd_addr = RESULT_BASE + {4'd0, index_read};
+  assign x0_index = index;
 
   sbd_ram_1r1w #(
       .DEPTH (N),
@@ -258,380 +211,560 @@ module sbd_solver_pass #(
   ) u_residual (
       .clk    (clk),
       .wr_en  (r_ram_wr),
-      .wr_addr(r_ram_wr_addr),
+      .wr_addr(index_reg[S_WRITE]),
       .wr_data(r_ram_wr_data),
       .rd_en  (r_ram_rd),
-      .rd_addr(index),
+      .rd_addr(index_read),
       .rd_data(r_ram_data)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_reg <= 4'd0;
-    end else begin
-      valid_reg <= {valid_reg[2:0], issuing};
-    end
-  end
-
-  integer stage;
-  always @(posedge clk) begin
-    index_reg[1] <= index;
-    for (stage = 2; stage <= 4; stage = stage + 1) begin
-      index_reg[stage] <= index_reg[stage-1];
-    end
-  end
-
-  // Stage 1: operands
+  // Operand stage: values and shift amounts of the scaling units
+  wire [4:0] index_op = index_reg[S_OPERAND];
+  wire [2:0] pass_op = pass_reg[S_OPERAND];
   wire signed [FIELD_W-1:0] rd_i = acc_rd_data[FIELD_W-1:0];
   wire signed [FIELD_W-1:0] rd_q = acc_rd_data[2*FIELD_W-1:FIELD_W];
-  wire [4:0] index1 = index_reg[1];
   wire signed [RW-1:0] r_old_i = r_ram_data[RW-1:0];
   wire signed [RW-1:0] r_old_q = r_ram_data[2*RW-1:RW];
+  wire signed [FIELD_W-1:0] r_wide_i = {{(FIELD_W - RW) {r_old_i[RW-1]}}, r_old_i};
+  wire signed [FIELD_W-1:0] r_wide_q = {{(FIELD_W - RW) {r_old_q[RW-1]}}, r_old_q};
+  wire signed [V_W-1:0] x_op_i = x_i_reg[index_op];
+  wire signed [V_W-1:0] x_op_q = x_q_reg[index_op];
+  wire signed [V_W-1:0] x0_i = x0_fixed[V_W-1:0];
+  wire signed [V_W-1:0] x0_q = x0_fixed[2*V_W-1:V_W];
+  wire signed [DIFF_W-1:0] x_wide_i = {x_op_i[V_W-1], x_op_i};
+  wire signed [DIFF_W-1:0] x_wide_q = {x_op_q[V_W-1], x_op_q};
+  wire signed [DIFF_W-1:0] diff_i = {x0_i[V_W-1], x0_i} - x_wide_i;
+  wire signed [DIFF_W-1:0] diff_q = {x0_q[V_W-1], x0_q} - x_wide_q;
+
   wire signed [SE_W-1:0] q_shift = q_len_reg > W_P ? -$signed({5'd0, q_len_reg - W_P}) : SE_ZERO;
   wire signed [SE_W-1:0] r0_shift = $signed({5'd0, W_TOP}) - $signed({5'd0, q_len_reg});
   wire signed [SE_W-1:0] r_up = $signed({5'd0, W_TOP}) - $signed({5'd0, r_len_reg});
   wire signed [SE_W-1:0] r_down = r_len_reg > W_P ? -$signed({5'd0, r_len_reg - W_P}) : SE_ZERO;
   wire signed [SE_W-1:0] x_down = x_len_reg > W_P ? -$signed({5'd0, x_len_reg - W_P}) : SE_ZERO;
-  wire signed [SE_W-1:0] z_shift = $signed(
-      {{(SE_W - EXP_W - 1) {z_min_reg[EXP_W]}}, z_min_reg}
-  ) - $signed(
-      {{(SE_W - EXP_W - 1) {file_sol_exp[index1][EXP_W]}}, file_sol_exp[index1]}
-  ) - S_SPLIT;
-  wire signed [V_W-1:0] x_i1 = x_i_reg[index1];
-  wire signed [V_W-1:0] x_q1 = x_q_reg[index1];
-  wire signed [V_W-1:0] x0_i1 = x0_fixed[V_W-1:0];
-  wire signed [V_W-1:0] x0_q1 = x0_fixed[2*V_W-1:V_W];
-  wire signed [FIELD_W-1:0] diff_i1 = ext35(x0_i1) - ext35(x_i1);
-  wire signed [FIELD_W-1:0] diff_q1 = ext35(x0_q1) - ext35(x_q1);
+  wire signed [EXP_W:0] z_sol = file_sol_exp[index_op];
+  wire signed [SE_W-1:0] z_min_wide = {{(SE_W - EXP_W - 1) {z_min_reg[EXP_W]}}, z_min_reg};
+  wire signed [SE_W-1:0] z_sol_wide = {{(SE_W - EXP_W - 1) {z_sol[EXP_W]}}, z_sol};
+  wire signed [SE_W-1:0] z_shift = z_min_wide - z_sol_wide - S_SPLIT;
 
-  wire [FIELD_W-1:0] q_i1 = scale_by(rd_i, q_shift, W_P);
-  wire [FIELD_W-1:0] q_q1 = scale_by(rd_q, q_shift, W_P);
-  wire [FIELD_W-1:0] z_i1 = file_zero[index1] ? {FIELD_W{1'b0}} : scale_by(
-      ext28(file_i[index1]), z_shift, W_P
-  );
-  wire [FIELD_W-1:0] z_q1 = file_zero[index1] ? {FIELD_W{1'b0}} : scale_by(
-      ext28(file_q[index1]), z_shift, W_P
+  reg signed [FIELD_W-1:0] q_in_i_reg;
+  reg signed [FIELD_W-1:0] q_in_q_reg;
+  reg signed [SE_W-1:0] q_amount_reg;
+  reg signed [FIELD_W-1:0] src_in_i_reg;
+  reg signed [FIELD_W-1:0] src_in_q_reg;
+  reg signed [SE_W-1:0] src_amount_reg;
+  reg signed [RW-1:0] low_in_i_reg;
+  reg signed [RW-1:0] low_in_q_reg;
+  reg signed [SE_W-1:0] low_amount_reg;
+  reg signed [VEC_W-1:0] z_in_i_reg;
+  reg signed [VEC_W-1:0] z_in_q_reg;
+  reg signed [SE_W-1:0] z_amount_reg;
+  reg signed [DIFF_W-1:0] x_in_i_reg;
+  reg signed [DIFF_W-1:0] x_in_q_reg;
+  reg signed [SE_W-1:0] x_amount_reg;
+
+  always @(posedge clk) begin
+    q_in_i_reg     <= rd_i;
+    q_in_q_reg     <= rd_q;
+    q_amount_reg   <= q_shift;
+    src_in_i_reg   <= init ? rd_i : r_wide_i;
+    src_in_q_reg   <= init ? rd_q : r_wide_q;
+    src_amount_reg <= init ? r0_shift : r_up;
+    low_in_i_reg   <= r_old_i;
+    low_in_q_reg   <= r_old_q;
+    low_amount_reg <= r_down;
+    z_in_i_reg     <= file_zero[index_op] ? {VEC_W{1'b0}} : file_i[index_op];
+    z_in_q_reg     <= file_zero[index_op] ? {VEC_W{1'b0}} : file_q[index_op];
+    z_amount_reg   <= z_shift;
+    x_in_i_reg     <= pass_op == P_DIFF ? diff_i : x_wide_i;
+    x_in_q_reg     <= pass_op == P_DIFF ? diff_q : x_wide_q;
+    x_amount_reg   <= x_down;
+  end
+
+  // Lengths of q and x0
+  wire [LEN_W-1:0] rd_len;
+  wire [LEN_W-1:0] x0_len;
+
+  sbd_solver_len #(
+      .IN_W (FIELD_W),
+      .LEN_W(LEN_W)
+  ) u_q_len (
+      .clk    (clk),
+      .in_i   (rd_i),
+      .in_q   (rd_q),
+      .out_len(rd_len)
   );
 
-  wire [FIELD_W-1:0] src_i1 = init ? scale_by(
-      rd_i, r0_shift, W_R
-  ) : scale_by(
-      ext48(r_old_i), r_up, W_R
+  sbd_solver_len #(
+      .IN_W (V_W),
+      .LEN_W(LEN_W)
+  ) u_x0_len (
+      .clk    (clk),
+      .in_i   (x0_i),
+      .in_q   (x0_q),
+      .out_len(x0_len)
   );
-  wire [FIELD_W-1:0] src_q1 = init ? scale_by(
-      rd_q, r0_shift, W_R
-  ) : scale_by(
-      ext48(r_old_q), r_up, W_R
+
+  // Scaling of the operands
+  wire signed [PW-1:0] q_i;
+  wire signed [PW-1:0] q_q;
+  wire signed [RW-1:0] src_i;
+  wire signed [RW-1:0] src_q;
+  wire signed [MW-1:0] r_low_i;
+  wire signed [MW-1:0] r_low_q;
+  wire signed [PW-1:0] z_i;
+  wire signed [PW-1:0] z_q;
+  wire signed [PW-1:0] x_low_i;
+  wire signed [PW-1:0] x_low_q;
+
+  sbd_solver_shift #(
+      .IN_W    (FIELD_W),
+      .OUT_W   (PW),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(0)
+  ) u_q (
+      .clk      (clk),
+      .in_i     (q_in_i_reg),
+      .in_q     (q_in_q_reg),
+      .in_amount(q_amount_reg),
+      .out_i    (q_i),
+      .out_q    (q_q)
   );
-  wire [FIELD_W-1:0] r_low_i1 = scale_by(ext48(r_old_i), r_down, W_M);
-  wire [FIELD_W-1:0] r_low_q1 = scale_by(ext48(r_old_q), r_down, W_M);
-  wire [FIELD_W-1:0] x_low_i1 = scale_by(ext35(x_i1), x_down, W_P);
-  wire [FIELD_W-1:0] x_low_q1 = scale_by(ext35(x_q1), x_down, W_P);
-  wire [FIELD_W-1:0] d_low_i1 = scale_by(diff_i1, x_down, W_P);
-  wire [FIELD_W-1:0] d_low_q1 = scale_by(diff_q1, x_down, W_P);
+
+  sbd_solver_shift #(
+      .IN_W    (FIELD_W),
+      .OUT_W   (RW),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(RW)
+  ) u_src (
+      .clk      (clk),
+      .in_i     (src_in_i_reg),
+      .in_q     (src_in_q_reg),
+      .in_amount(src_amount_reg),
+      .out_i    (src_i),
+      .out_q    (src_q)
+  );
+
+  sbd_solver_shift #(
+      .IN_W    (RW),
+      .OUT_W   (MW),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(0)
+  ) u_r_low (
+      .clk      (clk),
+      .in_i     (low_in_i_reg),
+      .in_q     (low_in_q_reg),
+      .in_amount(low_amount_reg),
+      .out_i    (r_low_i),
+      .out_q    (r_low_q)
+  );
+
+  sbd_solver_shift #(
+      .IN_W    (VEC_W),
+      .OUT_W   (PW),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(PW)
+  ) u_z (
+      .clk      (clk),
+      .in_i     (z_in_i_reg),
+      .in_q     (z_in_q_reg),
+      .in_amount(z_amount_reg),
+      .out_i    (z_i),
+      .out_q    (z_q)
+  );
+
+  sbd_solver_shift #(
+      .IN_W    (DIFF_W),
+      .OUT_W   (PW),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(0)
+  ) u_x_low (
+      .clk      (clk),
+      .in_i     (x_in_i_reg),
+      .in_q     (x_in_q_reg),
+      .in_amount(x_amount_reg),
+      .out_i    (x_low_i),
+      .out_q    (x_low_q)
+  );
+
+  // Multiplier operands
+  wire [4:0] index_mul = index_reg[S_MUL];
+  wire signed [PW-1:0] p_mul_i_short = p_i_reg[index_mul];
+  wire signed [PW-1:0] p_mul_q_short = p_q_reg[index_mul];
+  wire signed [MW-1:0] p_mul_i = {p_mul_i_short[PW-1], p_mul_i_short};
+  wire signed [MW-1:0] p_mul_q = {p_mul_q_short[PW-1], p_mul_q_short};
+  wire signed [MW-1:0] q_mul_i = {q_i[PW-1], q_i};
+  wire signed [MW-1:0] q_mul_q = {q_q[PW-1], q_q};
+  wire signed [MW-1:0] z_mul_i = {z_i[PW-1], z_i};
+  wire signed [MW-1:0] z_mul_q = {z_q[PW-1], z_q};
+  wire signed [MW-1:0] x_mul_i = {x_low_i[PW-1], x_low_i};
+  wire signed [MW-1:0] x_mul_q = {x_low_q[PW-1], x_low_q};
+  wire signed [MW-1:0] alpha_op = {1'b0, alpha_m};
+  wire signed [MW-1:0] beta_op = beta_zero ? {MW{1'b0}} : {1'b0, beta_m};
 
   reg signed [MW-1:0] mul_a_reg[0:3];
   reg signed [MW-1:0] mul_b_reg[0:3];
-  reg [2:0] pass1_reg;
-  reg signed [RW-1:0] src_i_reg;
-  reg signed [RW-1:0] src_q_reg;
-  reg signed [PW-1:0] z_i_reg[1:2];
-  reg signed [PW-1:0] z_q_reg[1:2];
-  reg signed [V_W-1:0] x_i_reg1;
-  reg signed [V_W-1:0] x_q_reg1;
-
-  wire [MW-1:0] alpha_op = {1'b0, alpha_m};
-  wire [MW-1:0] beta_op = beta_zero ? {MW{1'b0}} : {1'b0, beta_m};
+  reg signed [PW-1:0] z_keep_i_reg[S_MUL:S_ALIGN-1];
+  reg signed [PW-1:0] z_keep_q_reg[S_MUL:S_ALIGN-1];
+  reg signed [RW-1:0] src_keep_i_reg[S_MUL:S_SUM-1];
+  reg signed [RW-1:0] src_keep_q_reg[S_MUL:S_SUM-1];
 
   always @(posedge clk) begin
-    pass1_reg <= pass;
-    z_i_reg[1] <= z_i1[PW-1:0];
-    z_q_reg[1] <= z_q1[PW-1:0];
-    x_i_reg1 <= x_i1;
-    x_q_reg1 <= x_q1;
-    src_i_reg <= src_i1[RW-1:0];
-    src_q_reg <= src_q1[RW-1:0];
     mul_a_reg[2] <= alpha_op;
     mul_a_reg[3] <= alpha_op;
-    mul_b_reg[2] <= {q_i1[PW-1], q_i1[PW-1:0]};
-    mul_b_reg[3] <= {q_q1[PW-1], q_q1[PW-1:0]};
-    case (pass)
+    mul_b_reg[2] <= q_mul_i;
+    mul_b_reg[3] <= q_mul_q;
+    case (pass_reg[S_MUL])
       P_SIGMA: begin
-        mul_a_reg[0] <= {p_i_reg[index1][PW-1], p_i_reg[index1]};
-        mul_a_reg[1] <= {p_q_reg[index1][PW-1], p_q_reg[index1]};
-        mul_b_reg[0] <= {q_i1[PW-1], q_i1[PW-1:0]};
-        mul_b_reg[1] <= {q_q1[PW-1], q_q1[PW-1:0]};
+        mul_a_reg[0] <= p_mul_i;
+        mul_a_reg[1] <= p_mul_q;
+        mul_b_reg[0] <= q_mul_i;
+        mul_b_reg[1] <= q_mul_q;
       end
       P_RHO: begin
-        mul_a_reg[0] <= r_low_i1[MW-1:0];
-        mul_a_reg[1] <= r_low_q1[MW-1:0];
-        mul_b_reg[0] <= {z_i1[PW-1], z_i1[PW-1:0]};
-        mul_b_reg[1] <= {z_q1[PW-1], z_q1[PW-1:0]};
+        mul_a_reg[0] <= r_low_i;
+        mul_a_reg[1] <= r_low_q;
+        mul_b_reg[0] <= z_mul_i;
+        mul_b_reg[1] <= z_mul_q;
       end
-      P_OUT: begin
-        mul_a_reg[0] <= x_low_i1[MW-1:0];
-        mul_a_reg[1] <= x_low_q1[MW-1:0];
-        mul_b_reg[0] <= x_low_i1[MW-1:0];
-        mul_b_reg[1] <= x_low_q1[MW-1:0];
-      end
-      P_DIFF: begin
-        mul_a_reg[0] <= d_low_i1[MW-1:0];
-        mul_a_reg[1] <= d_low_q1[MW-1:0];
-        mul_b_reg[0] <= d_low_i1[MW-1:0];
-        mul_b_reg[1] <= d_low_q1[MW-1:0];
+      P_OUT, P_DIFF: begin
+        mul_a_reg[0] <= x_mul_i;
+        mul_a_reg[1] <= x_mul_q;
+        mul_b_reg[0] <= x_mul_i;
+        mul_b_reg[1] <= x_mul_q;
       end
       P_DIR: begin
         mul_a_reg[0] <= beta_op;
         mul_a_reg[1] <= beta_op;
-        mul_b_reg[0] <= {p_i_reg[index1][PW-1], p_i_reg[index1]};
-        mul_b_reg[1] <= {p_q_reg[index1][PW-1], p_q_reg[index1]};
+        mul_b_reg[0] <= p_mul_i;
+        mul_b_reg[1] <= p_mul_q;
       end
       default: begin
         mul_a_reg[0] <= alpha_op;
         mul_a_reg[1] <= alpha_op;
-        mul_b_reg[0] <= {p_i_reg[index1][PW-1], p_i_reg[index1]};
-        mul_b_reg[1] <= {p_q_reg[index1][PW-1], p_q_reg[index1]};
+        mul_b_reg[0] <= p_mul_i;
+        mul_b_reg[1] <= p_mul_q;
       end
     endcase
   end
 
-  // Stage 2: products
-  reg signed [PROD_W-1:0] prod_reg[0:3];
-  reg [2:0] pass2_reg;
-  reg signed [RW-1:0] src_i_reg2;
-  reg signed [RW-1:0] src_q_reg2;
-  reg signed [V_W-1:0] x_i_reg2;
-  reg signed [V_W-1:0] x_q_reg2;
+  // z and the residual source wait for the increments
+  always @(posedge clk) begin
+    z_keep_i_reg[S_MUL]   <= z_i;
+    z_keep_q_reg[S_MUL]   <= z_q;
+    src_keep_i_reg[S_MUL] <= src_i;
+    src_keep_q_reg[S_MUL] <= src_q;
+    for (keep = S_MUL + 1; keep < S_ALIGN; keep = keep + 1) begin
+      z_keep_i_reg[keep] <= z_keep_i_reg[keep-1];
+      z_keep_q_reg[keep] <= z_keep_q_reg[keep-1];
+    end
+    for (keep = S_MUL + 1; keep < S_SUM; keep = keep + 1) begin
+      src_keep_i_reg[keep] <= src_keep_i_reg[keep-1];
+      src_keep_q_reg[keep] <= src_keep_q_reg[keep-1];
+    end
+  end
 
+  // Products
+  reg signed [PROD_W-1:0] prod_reg[0:3];
   integer lane;
+
   always @(posedge clk) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
       prod_reg[lane] <= mul_a_reg[lane] * mul_b_reg[lane];
     end
-    pass2_reg  <= pass1_reg;
-    src_i_reg2 <= src_i_reg;
-    src_q_reg2 <= src_q_reg;
-    x_i_reg2   <= x_i_reg1;
-    x_q_reg2   <= x_q_reg1;
-    z_i_reg[2] <= z_i_reg[1];
-    z_q_reg[2] <= z_q_reg[1];
   end
 
-  // Stage 3: alignment
-  wire signed [SE_W-1:0] inc_x_shift = alpha_e + p_exp_reg + $signed({6'd0, frac});
-  wire signed [SE_W-1:0] inc_r_shift = alpha_e + p_exp_reg - q_shift - (r_exp_reg - r_up);
+  // Alignment amounts, constant through a pass
+  wire signed [SE_W-1:0] frac_exp = {6'd0, frac};
   wire signed [SE_W-1:0] dir_top_z = z_exp_reg + MANT_TOP;
   wire signed [SE_W-1:0] dir_top_p = beta_e + p_exp_reg + S_DIR_P;
   wire signed [SE_W-1:0] dir_top = beta_zero || dir_top_z > dir_top_p ? dir_top_z : dir_top_p;
-  wire signed [SE_W-1:0] dir_exp = dir_top - MANT_NEXT;
 
-  reg signed [DOT_W-1:0] dot_term_reg;
-  reg signed [INC_X_W-1:0] inc_x_i_reg;
-  reg signed [INC_X_W-1:0] inc_x_q_reg;
-  reg signed [INC_R_W-1:0] inc_r_i_reg;
-  reg signed [INC_R_W-1:0] inc_r_q_reg;
-  reg signed [PW+GUARD+1:0] term_z_i_reg;
-  reg signed [PW+GUARD+1:0] term_z_q_reg;
-  reg signed [PW+GUARD+1:0] term_p_i_reg;
-  reg signed [PW+GUARD+1:0] term_p_q_reg;
-  reg [2:0] pass3_reg;
-  reg signed [RW-1:0] src_i_reg3;
-  reg signed [RW-1:0] src_q_reg3;
-  reg signed [V_W-1:0] x_i_reg3;
-  reg signed [V_W-1:0] x_q_reg3;
+  reg signed  [SE_W-1:0] inc_x_shift_reg;
+  reg signed  [SE_W-1:0] inc_r_shift_reg;
+  reg signed  [SE_W-1:0] dir_exp_reg;
+  reg signed  [SE_W-1:0] term_z_shift_reg;
+  reg signed  [SE_W-1:0] term_p_shift_reg;
 
-  wire signed [SE_W-1:0] term_z_shift = z_exp_reg - dir_exp + S_GUARD;
-  wire signed [SE_W-1:0] term_p_shift = beta_e + p_exp_reg - dir_exp + S_GUARD;
-  wire [FIELD_W-1:0] inc_x_i3 = scale_by(ext50(prod_reg[0]), inc_x_shift, W_IX);
-  wire [FIELD_W-1:0] inc_x_q3 = scale_by(ext50(prod_reg[1]), inc_x_shift, W_IX);
-  wire [FIELD_W-1:0] inc_r_i3 = scale_by(ext50(prod_reg[2]), inc_r_shift, W_IR);
-  wire [FIELD_W-1:0] inc_r_q3 = scale_by(ext50(prod_reg[3]), inc_r_shift, W_IR);
-  wire [FIELD_W-1:0] term_z_i3 = scale_by(ext24(z_i_reg[2]), term_z_shift, W_T);
-  wire [FIELD_W-1:0] term_z_q3 = scale_by(ext24(z_q_reg[2]), term_z_shift, W_T);
-  wire [FIELD_W-1:0] term_p_i3 = scale_by(ext50(prod_reg[0]), term_p_shift, W_T);
-  wire [FIELD_W-1:0] term_p_q3 = scale_by(ext50(prod_reg[1]), term_p_shift, W_T);
+  always @(posedge clk) begin
+    inc_x_shift_reg  <= alpha_e + p_exp_reg + frac_exp;
+    inc_r_shift_reg  <= alpha_e + p_exp_reg - q_shift - (r_exp_reg - r_up);
+    dir_exp_reg      <= dir_top - MANT_NEXT;
+    term_z_shift_reg <= z_exp_reg - dir_exp_reg + S_GUARD;
+    term_p_shift_reg <= beta_e + p_exp_reg - dir_exp_reg + S_GUARD;
+  end
+
+  // Alignment of the increments, and the inner product
+  wire signed [INC_X_W-1:0] inc_x_i;
+  wire signed [INC_X_W-1:0] inc_x_q;
+  wire signed [INC_R_W-1:0] inc_r_i;
+  wire signed [INC_R_W-1:0] inc_r_q;
+  wire signed [ TERM_W-1:0] term_z_i;
+  wire signed [ TERM_W-1:0] term_z_q;
+  wire signed [ TERM_W-1:0] term_p_i;
+  wire signed [ TERM_W-1:0] term_p_q;
+  reg signed  [  DOT_W-1:0] dot_term_reg;
 
   always @(posedge clk) begin
     dot_term_reg <= (prod_reg[0] >>> DOT_DROP) + (prod_reg[1] >>> DOT_DROP);
-    inc_x_i_reg  <= inc_x_i3[INC_X_W-1:0];
-    inc_x_q_reg  <= inc_x_q3[INC_X_W-1:0];
-    inc_r_i_reg  <= inc_r_i3[INC_R_W-1:0];
-    inc_r_q_reg  <= inc_r_q3[INC_R_W-1:0];
-    term_z_i_reg <= term_z_i3[PW+GUARD+1:0];
-    term_z_q_reg <= term_z_q3[PW+GUARD+1:0];
-    term_p_i_reg <= term_p_i3[PW+GUARD+1:0];
-    term_p_q_reg <= term_p_q3[PW+GUARD+1:0];
-    pass3_reg    <= pass2_reg;
-    src_i_reg3   <= src_i_reg2;
-    src_q_reg3   <= src_q_reg2;
-    x_i_reg3     <= x_i_reg2;
-    x_q_reg3     <= x_q_reg2;
   end
 
-  // Stage 4: accumulate and write back
-  wire [4:0] index4 = index_reg[4];
-  wire signed [INC_X_W:0] x_sum_i = $signed(
-      {{(INC_X_W + 1 - V_W) {x_i_reg3[V_W-1]}}, x_i_reg3}
-  ) + $signed(
-      {inc_x_i_reg[INC_X_W-1], inc_x_i_reg}
+  sbd_solver_shift #(
+      .IN_W    (PROD_W),
+      .OUT_W   (INC_X_W),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(INC_X_W)
+  ) u_inc_x (
+      .clk      (clk),
+      .in_i     (prod_reg[0]),
+      .in_q     (prod_reg[1]),
+      .in_amount(inc_x_shift_reg),
+      .out_i    (inc_x_i),
+      .out_q    (inc_x_q)
   );
-  wire signed [INC_X_W:0] x_sum_q = $signed(
-      {{(INC_X_W + 1 - V_W) {x_q_reg3[V_W-1]}}, x_q_reg3}
-  ) + $signed(
-      {inc_x_q_reg[INC_X_W-1], inc_x_q_reg}
-  );
-  wire signed [INC_R_W:0] r_sum_i = $signed(
-      {{(INC_R_W + 1 - RW) {src_i_reg3[RW-1]}}, src_i_reg3}
-  ) - $signed(
-      {inc_r_i_reg[INC_R_W-1], inc_r_i_reg}
-  );
-  wire signed [INC_R_W:0] r_sum_q = $signed(
-      {{(INC_R_W + 1 - RW) {src_q_reg3[RW-1]}}, src_q_reg3}
-  ) - $signed(
-      {inc_r_q_reg[INC_R_W-1], inc_r_q_reg}
-  );
-  wire signed [PW+GUARD+2:0] dir_sum_i = term_z_i_reg + term_p_i_reg + (1 <<< (GUARD - 1));
-  wire signed [PW+GUARD+2:0] dir_sum_q = term_z_q_reg + term_p_q_reg + (1 <<< (GUARD - 1));
-  wire [FIELD_W-1:0] x_new_i = scale_by(ext38(x_sum_i), SE_ZERO, W_V);
-  wire [FIELD_W-1:0] x_new_q = scale_by(ext38(x_sum_q), SE_ZERO, W_V);
-  wire [FIELD_W-1:0] r_new_i = scale_by(ext50(r_sum_i), SE_ZERO, W_R);
-  wire [FIELD_W-1:0] r_new_q = scale_by(ext50(r_sum_q), SE_ZERO, W_R);
-  wire [FIELD_W-1:0] p_new_i = scale_by(ext29(dir_sum_i), -S_GUARD, W_P);
-  wire [FIELD_W-1:0] p_new_q = scale_by(ext29(dir_sum_q), -S_GUARD, W_P);
-  wire [LEN_W-1:0] x_new_len = signed_len(
-      x_new_i
-  ) > signed_len(
-      x_new_q
-  ) ? signed_len(
-      x_new_i
-  ) : signed_len(
-      x_new_q
-  );
-  wire [LEN_W-1:0] r_new_len = signed_len(
-      r_new_i
-  ) > signed_len(
-      r_new_q
-  ) ? signed_len(
-      r_new_i
-  ) : signed_len(
-      r_new_q
-  );
-  wire valid4 = valid_reg[3];
 
-  reg norm_valid_reg;
-  reg norm_dc_reg;
-  reg [4:0] norm_index_reg;
-  reg signed [RW-1:0] norm_i_reg;
-  reg signed [RW-1:0] norm_q_reg;
+  sbd_solver_shift #(
+      .IN_W    (PROD_W),
+      .OUT_W   (INC_R_W),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(INC_R_W)
+  ) u_inc_r (
+      .clk      (clk),
+      .in_i     (prod_reg[2]),
+      .in_q     (prod_reg[3]),
+      .in_amount(inc_r_shift_reg),
+      .out_i    (inc_r_i),
+      .out_q    (inc_r_q)
+  );
+
+  sbd_solver_shift #(
+      .IN_W    (PW),
+      .OUT_W   (TERM_W),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(TERM_W)
+  ) u_term_z (
+      .clk      (clk),
+      .in_i     (z_keep_i_reg[S_ALIGN-1]),
+      .in_q     (z_keep_q_reg[S_ALIGN-1]),
+      .in_amount(term_z_shift_reg),
+      .out_i    (term_z_i),
+      .out_q    (term_z_q)
+  );
+
+  sbd_solver_shift #(
+      .IN_W    (PROD_W),
+      .OUT_W   (TERM_W),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(TERM_W)
+  ) u_term_p (
+      .clk      (clk),
+      .in_i     (prod_reg[0]),
+      .in_q     (prod_reg[1]),
+      .in_amount(term_p_shift_reg),
+      .out_i    (term_p_i),
+      .out_q    (term_p_q)
+  );
+
+  // Sums, then saturated to the vector widths
+  wire signed [V_W-1:0] x_sum_old_i = x_i_reg[index_reg[S_SUM]];
+  wire signed [V_W-1:0] x_sum_old_q = x_q_reg[index_reg[S_SUM]];
+  wire signed [RW-1:0] src_sum_i = src_keep_i_reg[S_SUM-1];
+  wire signed [RW-1:0] src_sum_q = src_keep_q_reg[S_SUM-1];
+  wire signed [INC_X_W:0] x_sum_i = {{(INC_X_W + 1 - V_W) {x_sum_old_i[V_W-1]}}, x_sum_old_i}
+      + {inc_x_i[INC_X_W-1], inc_x_i};
+  wire signed [INC_X_W:0] x_sum_q = {{(INC_X_W + 1 - V_W) {x_sum_old_q[V_W-1]}}, x_sum_old_q}
+      + {inc_x_q[INC_X_W-1], inc_x_q};
+  wire signed [INC_R_W:0] r_sum_i = {{(INC_R_W + 1 - RW) {src_sum_i[RW-1]}}, src_sum_i}
+      - {inc_r_i[INC_R_W-1], inc_r_i};
+  wire signed [INC_R_W:0] r_sum_q = {{(INC_R_W + 1 - RW) {src_sum_q[RW-1]}}, src_sum_q}
+      - {inc_r_q[INC_R_W-1], inc_r_q};
+  wire signed [TERM_W:0] dir_sum_i = term_z_i + term_p_i + (1 <<< (GUARD - 1));
+  wire signed [TERM_W:0] dir_sum_q = term_z_q + term_p_q + (1 <<< (GUARD - 1));
+  wire signed [V_W-1:0] x_new_i;
+  wire signed [V_W-1:0] x_new_q;
+  wire signed [RW-1:0] r_new_i;
+  wire signed [RW-1:0] r_new_q;
+  wire signed [PW-1:0] p_new_i;
+  wire signed [PW-1:0] p_new_q;
+
+  sbd_solver_shift #(
+      .IN_W    (INC_X_W + 1),
+      .OUT_W   (V_W),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(0)
+  ) u_x_new (
+      .clk      (clk),
+      .in_i     (x_sum_i),
+      .in_q     (x_sum_q),
+      .in_amount(SE_ZERO),
+      .out_i    (x_new_i),
+      .out_q    (x_new_q)
+  );
+
+  sbd_solver_shift #(
+      .IN_W    (INC_R_W + 1),
+      .OUT_W   (RW),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(0)
+  ) u_r_new (
+      .clk      (clk),
+      .in_i     (r_sum_i),
+      .in_q     (r_sum_q),
+      .in_amount(SE_ZERO),
+      .out_i    (r_new_i),
+      .out_q    (r_new_q)
+  );
+
+  sbd_solver_shift #(
+      .IN_W    (TERM_W + 1),
+      .OUT_W   (PW),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(0)
+  ) u_p_new (
+      .clk      (clk),
+      .in_i     (dir_sum_i),
+      .in_q     (dir_sum_q),
+      .in_amount(-S_GUARD),
+      .out_i    (p_new_i),
+      .out_q    (p_new_q)
+  );
+
+  // Write-back, x0 goes into x in the copy pass
+  assign r_ram_wr      = stage_is(S_WRITE, P_UPDATE);
+  assign r_ram_wr_data = {r_new_q, r_new_i};
 
   always @(posedge clk) begin
-    r_ram_wr_addr <= index4;
-    r_ram_wr_data <= {r_new_q[RW-1:0], r_new_i[RW-1:0]};
-    norm_index_reg <= index4;
-    norm_dc_reg <= pass3_reg == P_OUT;
-    if (pass3_reg == P_OUT) begin
-      norm_i_reg <= {{(RW - V_W) {x_i_reg3[V_W-1]}}, x_i_reg3};
-      norm_q_reg <= {{(RW - V_W) {x_q_reg3[V_W-1]}}, x_q_reg3};
-    end else begin
-      norm_i_reg <= r_new_i[RW-1:0];
-      norm_q_reg <= r_new_q[RW-1:0];
+    if (stage_is(S_OPERAND, P_COPY)) begin
+      x_i_reg[index_op] <= x0_i;
+      x_q_reg[index_op] <= x0_q;
+    end else if (stage_is(S_WRITE, P_UPDATE)) begin
+      x_i_reg[index_reg[S_WRITE]] <= x_new_i;
+      x_q_reg[index_reg[S_WRITE]] <= x_new_q;
     end
-    if (valid4 && pass3_reg == P_UPDATE) begin
-      x_i_reg[index4] <= x_new_i[V_W-1:0];
-      x_q_reg[index4] <= x_new_q[V_W-1:0];
-    end else if (valid_reg[0] && pass1_reg == P_COPY) begin
-      x_i_reg[index1] <= x0_i1;
-      x_q_reg[index1] <= x0_q1;
-    end
-    if (valid4 && pass3_reg == P_DIR) begin
-      p_i_reg[index4] <= p_new_i[PW-1:0];
-      p_q_reg[index4] <= p_new_q[PW-1:0];
+    if (stage_is(S_WRITE, P_DIR)) begin
+      p_i_reg[index_reg[S_WRITE]] <= p_new_i;
+      p_q_reg[index_reg[S_WRITE]] <= p_new_q;
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      r_ram_wr       <= 1'b0;
-      norm_valid_reg <= 1'b0;
-    end else begin
-      r_ram_wr       <= valid4 && pass3_reg == P_UPDATE;
-      norm_valid_reg <= valid4 && (pass3_reg == P_UPDATE || pass3_reg == P_OUT);
-    end
-  end
+  // Lengths of the new x and r
+  wire [LEN_W-1:0] x_new_len;
+  wire [LEN_W-1:0] r_new_len;
 
-  // Stage 5: per-entry normalisation into the vector file, S r or dc
-  wire [LEN_W-1:0] norm_len = signed_len(
-      ext48(norm_i_reg)
-  ) > signed_len(
-      ext48(norm_q_reg)
-  ) ? signed_len(
-      ext48(norm_i_reg)
-  ) : signed_len(
-      ext48(norm_q_reg)
+  sbd_solver_len #(
+      .IN_W (V_W),
+      .LEN_W(LEN_W)
+  ) u_x_new_len (
+      .clk    (clk),
+      .in_i   (x_new_i),
+      .in_q   (x_new_q),
+      .out_len(x_new_len)
   );
-  wire signed [SE_W-1:0] norm_shift = $signed({5'd0, VEC_W[LEN_W-1:0]}) - $signed({5'd0, norm_len});
-  wire [FIELD_W-1:0] norm_mant_i = scale_by(ext48(norm_i_reg), norm_shift, W_VEC);
-  wire [FIELD_W-1:0] norm_mant_q = scale_by(ext48(norm_q_reg), norm_shift, W_VEC);
+
+  sbd_solver_len #(
+      .IN_W (RW),
+      .LEN_W(LEN_W)
+  ) u_r_new_len (
+      .clk    (clk),
+      .in_i   (r_new_i),
+      .in_q   (r_new_q),
+      .out_len(r_new_len)
+  );
+
+  // Normalisation into the vector file, S r or dc
+  wire signed [V_W-1:0] x_out_i = x_i_reg[index_reg[S_WRITE]];
+  wire signed [V_W-1:0] x_out_q = x_q_reg[index_reg[S_WRITE]];
+  wire signed [RW-1:0] x_out_wide_i = {{(RW - V_W) {x_out_i[V_W-1]}}, x_out_i};
+  wire signed [RW-1:0] x_out_wide_q = {{(RW - V_W) {x_out_q[V_W-1]}}, x_out_q};
+  wire dc_write = pass_reg[S_WRITE] == P_OUT;
+  wire [VEC_W-1:0] norm_mant_i;
+  wire [VEC_W-1:0] norm_mant_q;
+  wire signed [LEN_W:0] norm_shift;
+  wire norm_zero;
+
+  sbd_solver_norm #(
+      .IN_W (RW),
+      .OUT_W(VEC_W),
+      .LEN_W(LEN_W)
+  ) u_norm (
+      .clk      (clk),
+      .in_i     (dc_write ? x_out_wide_i : r_new_i),
+      .in_q     (dc_write ? x_out_wide_q : r_new_q),
+      .out_i    (norm_mant_i),
+      .out_q    (norm_mant_q),
+      .out_shift(norm_shift),
+      .out_zero (norm_zero)
+  );
+
+  wire [4:0] index_norm = index_reg[S_NORM];
+  wire signed [SE_W-1:0] norm_shift_wide = {{(SE_W - LEN_W - 1) {norm_shift[LEN_W]}}, norm_shift};
   wire signed [SE_W-1:0] norm_h = {
-    {(SE_W - SHIFT_W) {1'b0}}, row_shift[norm_index_reg*SHIFT_W+:SHIFT_W]
+    {(SE_W - SHIFT_W) {1'b0}}, row_shift[index_norm*SHIFT_W+:SHIFT_W]
   };
-  wire signed [SE_W-1:0] norm_exp = norm_dc_reg ? $signed(
-      {6'd0, frac}
-  ) + norm_shift - norm_h : norm_h + norm_shift - r_exp_reg;
-  wire norm_zero = norm_i_reg == {RW{1'b0}} && norm_q_reg == {RW{1'b0}};
+  wire signed [SE_W-1:0] norm_exp = pass_reg[S_NORM] == P_OUT ? frac_exp + norm_shift_wide - norm_h
+      : norm_h + norm_shift_wide - r_exp_reg;
+  wire [SE_W-EXP_W-1:0] norm_exp_unused = norm_exp[SE_W-1:EXP_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       vec_wr_en <= 1'b0;
     end else begin
-      vec_wr_en <= norm_valid_reg;
+      vec_wr_en <= stage_is(S_NORM, P_UPDATE) || stage_is(S_NORM, P_OUT);
     end
   end
 
   always @(posedge clk) begin
-    vec_wr_index <= norm_index_reg;
-    vec_wr_mant <= norm_zero ? {2 * VEC_W{1'b0}} : {norm_mant_q[VEC_W-1:0], norm_mant_i[VEC_W-1:0]};
-    vec_wr_exp <= norm_zero ? EXP_ZERO : norm_exp[EXP_W-1:0];
+    vec_wr_index <= index_norm;
+    vec_wr_mant  <= norm_zero ? {2 * VEC_W{1'b0}} : {norm_mant_q, norm_mant_i};
+    vec_wr_exp   <= norm_zero ? EXP_ZERO : norm_exp[EXP_W-1:0];
   end
 
-  // Lengths and the dot product
-  wire [LEN_W-1:0] rd_len_i = signed_len(rd_i);
-  wire [LEN_W-1:0] rd_len_q = signed_len(rd_q);
-  wire [LEN_W-1:0] rd_len = rd_len_i > rd_len_q ? rd_len_i : rd_len_q;
-  wire [LEN_W-1:0] x0_len_i = signed_len(ext35(x0_i1));
-  wire [LEN_W-1:0] x0_len_q = signed_len(ext35(x0_q1));
-  wire [LEN_W-1:0] x0_len = x0_len_i > x0_len_q ? x0_len_i : x0_len_q;
+  // Length bookkeeping and the inner product
   wire pass_begin = issuing && index == 5'd0;
 
   always @(posedge clk) begin
     if (corr_begin) begin
       q_len_reg <= 7'd1;
-    end else if (valid_reg[0] && pass1_reg == P_LEN && rd_len > q_len_reg) begin
+    end else if (stage_is(S_OPERAND + 1, P_LEN) && rd_len > q_len_reg) begin
       q_len_reg <= rd_len;
     end
     if (pass_begin && (pass == P_UPDATE || pass == P_COPY)) begin
       r_len_next_reg <= 7'd1;
       x_len_reg      <= 7'd1;
-    end else if (valid4 && pass3_reg == P_UPDATE) begin
+    end else if (stage_is(S_LEN, P_UPDATE)) begin
       if (r_new_len > r_len_next_reg) begin
         r_len_next_reg <= r_new_len;
       end
       if (x_new_len > x_len_reg) begin
         x_len_reg <= x_new_len;
       end
-    end else if (valid_reg[0] && pass1_reg == P_COPY && x0_len > x_len_reg) begin
+    end else if (stage_is(S_OPERAND + 1, P_COPY) && x0_len > x_len_reg) begin
       x_len_reg <= x0_len;
     end
     if (pass_begin) begin
       dot_reg <= {DOT_W{1'b0}};
-    end else if (valid4) begin
+    end else if (valid_reg[S_ALIGN+1]) begin
       dot_reg <= dot_reg + dot_term_reg;
     end
   end
 
-  // Exponent updates between passes
-  wire signed [SE_W-1:0] frac_exp = {6'd0, frac};
+  wire [MW-1:0] dot_norm_q_unused;
+  wire dot_norm_zero_unused;
 
+  sbd_solver_norm #(
+      .IN_W (DOT_W),
+      .OUT_W(MW),
+      .LEN_W(LEN_W)
+  ) u_dot_norm (
+      .clk      (clk),
+      .in_i     (dot_reg),
+      .in_q     ({DOT_W{1'b0}}),
+      .out_i    (dot_mant),
+      .out_q    (dot_norm_q_unused),
+      .out_shift(dot_shift),
+      .out_zero (dot_norm_zero_unused)
+  );
+
+  // Exponent updates between passes
   always @(posedge clk) begin
     if (r_init) begin
       r_exp_reg <= -r0_shift - frac_exp;
@@ -644,40 +777,15 @@ module sbd_solver_pass #(
     end
     if (z_capture) begin
       z_min_reg <= file_min;
-      z_exp_reg <= S_SPLIT - {{(SE_W - EXP_W - 1) {file_min[EXP_W]}}, file_min};
+      z_exp_reg <= S_SPLIT - file_min_wide;
     end
     if (p_commit) begin
-      p_exp_reg <= dir_exp;
+      p_exp_reg <= dir_exp_reg;
     end
   end
 
   assign sigma_base = p_exp_reg + p_exp_reg - q_shift + S_DROP;
   assign rho_base   = r_exp_reg - r_down + z_exp_reg + S_DROP;
   assign dot        = dot_reg;
-  assign x0_index   = index_reg[1];
-
-  wire unused_high = ^{
-    src_i1[FIELD_W-1:RW],
-    src_q1[FIELD_W-1:RW],
-    r_low_i1[FIELD_W-1:MW],
-    r_low_q1[FIELD_W-1:MW],
-    x_low_i1[FIELD_W-1:MW],
-    x_low_q1[FIELD_W-1:MW],
-    d_low_i1[FIELD_W-1:MW],
-    d_low_q1[FIELD_W-1:MW],
-    inc_x_i3[FIELD_W-1:INC_X_W],
-    inc_x_q3[FIELD_W-1:INC_X_W],
-    inc_r_i3[FIELD_W-1:INC_R_W],
-    inc_r_q3[FIELD_W-1:INC_R_W],
-    term_z_i3[FIELD_W-1:PW+GUARD+2],
-    term_z_q3[FIELD_W-1:PW+GUARD+2],
-    term_p_i3[FIELD_W-1:PW+GUARD+2],
-    term_p_q3[FIELD_W-1:PW+GUARD+2],
-    p_new_i[FIELD_W-1:PW],
-    p_new_q[FIELD_W-1:PW],
-    norm_mant_i[FIELD_W-1:VEC_W],
-    norm_mant_q[FIELD_W-1:VEC_W],
-    norm_exp[SE_W-1:EXP_W]
-  };
 
 endmodule

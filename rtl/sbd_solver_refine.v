@@ -59,12 +59,16 @@ module sbd_solver_refine #(
   localparam integer DOT_W = 50;
   localparam integer SE_W = 12;
   localparam integer LEN_W = 7;
-  localparam integer DEPTH = 6;
+  localparam integer THRESH_W = 32;
+  localparam integer ERR_W = 17;
+
+  // Drain of a pass, and the waits for the exponent minimum and the scaling units
+  localparam [4:0] DEPTH = 5'd16;
+  localparam [2:0] MIN_WAIT = 3'd2;
+  localparam [2:0] FRAC_WAIT = 3'd3;
+  localparam [2:0] ERR_WAIT = 3'd2;
 
   // Widths and exponent constants in the types they are used with
-  localparam [LEN_W-1:0] W_M = MW[LEN_W-1:0];
-  localparam [LEN_W-1:0] W_E = 7'd17;
-  localparam signed [SE_W-1:0] MANT_TOP = 12'sd23;
   localparam signed [SE_W-1:0] RSQRT_FRAC = 12'sd22;
   localparam signed [SE_W-1:0] S_THRESH = 12'sd32;
   localparam signed [SE_W-1:0] S_ERR = 12'sd16;
@@ -73,7 +77,6 @@ module sbd_solver_refine #(
 
   localparam [1:0] OP_RESIDUAL = 2'd2;
   localparam [1:0] OP_PRODUCT = 2'd3;
-  localparam [8:0] RESULT_BASE = 9'd384;
   localparam [4:0] LAST = N - 1;
   localparam signed [SE_W-1:0] SE_ZERO = 0;
 
@@ -114,69 +117,15 @@ module sbd_solver_refine #(
   localparam [4:0] ST_ERR_OUT = 5'd23;
   localparam [4:0] ST_RSQRT_WAIT = 5'd24;
   localparam [4:0] ST_MUL = 5'd25;
-
-  // Leading one of a positive value, as the exponent of a 24-bit mantissa
-  function automatic [LEN_W-1:0] top_bit;
-    input [FIELD_W-1:0] value;
-    integer bit_index;
-    begin
-      top_bit = 0;
-      for (bit_index = 0; bit_index < FIELD_W; bit_index = bit_index + 1) begin
-        if (value[bit_index]) begin
-          top_bit = bit_index[LEN_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  // value * 2^amount, arithmetic on the right, saturating on the left
-  function automatic [FIELD_W-1:0] scale_by;
-    input signed [FIELD_W-1:0] value;
-    input signed [SE_W-1:0] amount;
-    input [LEN_W-1:0] width;
-    reg signed [FIELD_W-1:0] limit;
-    begin
-      limit = ({{(FIELD_W - 1) {1'b0}}, 1'b1} <<< (width - 1'b1)) - 1;
-      if (amount >= 0) begin
-        if (amount >= $signed({{(SE_W - LEN_W) {1'b0}}, width})) begin
-          scale_by = value == 0 ? {FIELD_W{1'b0}} : value < 0 ? ~limit : limit;
-        end else if ((value <<< amount) >>> amount != value) begin
-          scale_by = value < 0 ? ~limit : limit;
-        end else begin
-          scale_by = value <<< amount;
-        end
-      end else if (amount <= -$signed(FIELD_W[SE_W-1:0])) begin
-        scale_by = value < 0 ? {FIELD_W{1'b1}} : {FIELD_W{1'b0}};
-      end else begin
-        scale_by = value >>> (-amount);
-      end
-      if ($signed(scale_by) > limit) begin
-        scale_by = limit;
-      end else if ($signed(scale_by) < ~limit) begin
-        scale_by = ~limit;
-      end
-    end
-  endfunction
-
-
-
-
-
-
-
-  function automatic signed [FIELD_W-1:0] ext50;
-    input [49:0] value;
-    begin
-      ext50 = {{(FIELD_W - 50) {value[49]}}, value};
-    end
-  endfunction
+  localparam [4:0] ST_Z_MIN = 5'd26;
 
   // Control
   reg [4:0] state_reg;
   reg [4:0] after_reg;
   reg [2:0] pass_reg;
   reg [4:0] issue_reg;
-  reg [2:0] drain_reg;
+  reg [4:0] drain_reg;
+  reg [2:0] wait_reg;
   reg [4:0] step_reg;
   reg init_reg;
   reg product_reg;
@@ -196,19 +145,16 @@ module sbd_solver_refine #(
   reg beta_zero_reg;
   reg [PW-1:0] sq_m_reg;
   reg signed [SE_W-1:0] sq_e_reg;
-  reg signed [DOT_W-1:0] dot_keep_reg;
 
   assign active = state_reg != ST_IDLE;
 
   // Passes
-  wire issuing = state_reg == ST_PASS && drain_reg == 3'd0;
-  wire issue_corr = pass_reg == P_LEN || pass_reg == P_SIGMA || pass_reg == P_UPDATE;
+  wire issuing = state_reg == ST_PASS && drain_reg == 5'd0;
   wire [DOT_W-1:0] dot;
+  wire [MW-1:0] dot_mant;
+  wire [LEN_W:0] dot_shift;
   wire [SE_W-1:0] sigma_base;
   wire [SE_W-1:0] rho_base;
-
-  assign acc_rd_en   = issuing && issue_corr;
-  assign acc_rd_addr = RESULT_BASE + {4'd0, issue_reg};
 
   sbd_solver_pass #(
       .N      (N),
@@ -218,8 +164,10 @@ module sbd_solver_refine #(
       .V_W    (V_W),
       .FIELD_W(FIELD_W),
       .PW     (PW),
+      .MW     (MW),
       .SE_W   (SE_W),
-      .DOT_W  (DOT_W)
+      .DOT_W  (DOT_W),
+      .LEN_W  (LEN_W)
   ) u_pass (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -231,7 +179,7 @@ module sbd_solver_refine #(
       .corr_begin  (state_reg == ST_CORR),
       .r_init      (state_reg == ST_AFTER_LEN && init_reg),
       .r_commit    (state_reg == ST_AFTER_UPDATE),
-      .z_capture   (state_reg == ST_SUB_WAIT && sub_done),
+      .z_capture   (state_reg == ST_Z_MIN && wait_reg == MIN_WAIT),
       .p_commit    (state_reg == ST_AFTER_DIR),
       .frac        (frac),
       .alpha_m     (alpha_m_reg),
@@ -240,8 +188,12 @@ module sbd_solver_refine #(
       .beta_e      (beta_e_reg),
       .beta_zero   (beta_zero_reg),
       .dot         (dot),
+      .dot_mant    (dot_mant),
+      .dot_shift   (dot_shift),
       .sigma_base  (sigma_base),
       .rho_base    (rho_base),
+      .acc_rd_en   (acc_rd_en),
+      .acc_rd_addr (acc_rd_addr),
       .acc_rd_data (acc_rd_data),
       .x0_index    (x0_index),
       .x0_fixed    (x0_fixed),
@@ -275,27 +227,104 @@ module sbd_solver_refine #(
   wire [PW-1:0] mul_m = mul_high ? mul_prod_reg[2*PW-1:PW] : mul_prod_reg[2*PW-2:PW-1];
   wire signed [SE_W-1:0] mul_e = mul_exp_reg + (mul_high ? S_PW : S_PW_LOW);
 
-  // Dot product as a scalar, and thresholds
-  wire [LEN_W-1:0] dot_top = top_bit({{(FIELD_W - DOT_W) {1'b0}}, dot_keep_reg});
-  wire signed [SE_W-1:0] dot_norm = $signed({5'd0, dot_top}) - MANT_TOP;
-  wire [FIELD_W-1:0] dot_m = scale_by(ext50(dot_keep_reg), -dot_norm, W_M);
-  wire dot_positive = !dot_keep_reg[DOT_W-1] && dot_keep_reg != {DOT_W{1'b0}};
-  wire [LEN_W-1:0] thresh_top = top_bit({{(FIELD_W - 32) {1'b0}}, thresh});
-  wire signed [SE_W-1:0] thresh_norm = $signed({5'd0, thresh_top}) - MANT_TOP;
-  wire [FIELD_W-1:0] thresh_m = scale_by({{(FIELD_W - 32) {1'b0}}, thresh}, -thresh_norm, W_M);
+  // Inner product of the last pass as a scalar, captured at the end of the drain
+  reg [PW-1:0] dot_m_reg;
+  reg signed [SE_W-1:0] dot_norm_reg;
+  reg dot_positive_reg;
+
+  wire dot_mant_unused = dot_mant[MW-1];
+  wire signed [SE_W-1:0] dot_shift_wide = {{(SE_W - LEN_W - 1) {dot_shift[LEN_W]}}, dot_shift};
+
+  // Threshold as a scalar
+  wire [MW-1:0] thresh_mant;
+  wire [LEN_W:0] thresh_shift;
+  wire signed [SE_W-1:0] thresh_shift_wide = {
+    {(SE_W - LEN_W - 1) {thresh_shift[LEN_W]}}, thresh_shift
+  };
+  wire signed [SE_W-1:0] thresh_norm = -thresh_shift_wide;
+  wire [PW-1:0] thresh_m = thresh_mant[PW-1:0];
+  wire [MW-1:0] thresh_q_unused;
+  wire thresh_mant_unused = thresh_mant[MW-1];
+  wire thresh_zero_unused;
+
+  sbd_solver_norm #(
+      .IN_W (THRESH_W + 1),
+      .OUT_W(MW),
+      .LEN_W(LEN_W)
+  ) u_thresh_norm (
+      .clk      (clk),
+      .in_i     ({1'b0, thresh}),
+      .in_q     ({(THRESH_W + 1) {1'b0}}),
+      .out_i    (thresh_mant),
+      .out_q    (thresh_q_unused),
+      .out_shift(thresh_shift),
+      .out_zero (thresh_zero_unused)
+  );
 
   // Reciprocal square root of a scalar, exponent made even first
   reg [PW-1:0] rs_m_reg;
   reg signed [SE_W-1:0] rs_e_reg;
   reg signed [SE_W-1:0] rs_half_reg;
-  wire [LEN_W-1:0] rs_top = top_bit({{(FIELD_W - PW) {1'b0}}, rsqrt_mant});
-  wire signed [SE_W-1:0] rs_norm = MANT_TOP - $signed({5'd0, rs_top});
-  wire [FIELD_W-1:0] rs_y = scale_by({{(FIELD_W - PW) {1'b0}}, rsqrt_mant}, rs_norm, W_M);
-  wire signed [SE_W-1:0] rs_y_e = -rs_half_reg - RSQRT_FRAC - $signed({7'd0, rsqrt_exp}) - rs_norm;
+  reg [1:0] rs_ready_reg;
+  wire [MW-1:0] rs_mant;
+  wire [LEN_W:0] rs_shift;
+  wire signed [SE_W-1:0] rs_norm = {{(SE_W - LEN_W - 1) {rs_shift[LEN_W]}}, rs_shift};
+  wire [PW-1:0] rs_y = rs_mant[PW-1:0];
+  reg [4:0] rs_exp_reg;
+  wire signed [SE_W-1:0] rs_y_e = -rs_half_reg - RSQRT_FRAC - $signed({7'd0, rs_exp_reg}) - rs_norm;
+  wire [MW-1:0] rs_q_unused;
+  wire rs_zero_unused;
+  wire rs_mant_unused = rs_mant[MW-1];
+
+  sbd_solver_norm #(
+      .IN_W (MW),
+      .OUT_W(MW),
+      .LEN_W(LEN_W)
+  ) u_rs_norm (
+      .clk      (clk),
+      .in_i     ({1'b0, rsqrt_mant}),
+      .in_q     ({MW{1'b0}}),
+      .out_i    (rs_mant),
+      .out_q    (rs_q_unused),
+      .out_shift(rs_shift),
+      .out_zero (rs_zero_unused)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rs_ready_reg <= 2'b00;
+    end else begin
+      rs_ready_reg <= {rs_ready_reg[0], rsqrt_done};
+    end
+  end
+
+  // The unit moves on, so its exponent is kept while the mantissa is normalised
+  always @(posedge clk) begin
+    if (rsqrt_done) begin
+      rs_exp_reg <= rsqrt_exp;
+    end
+  end
 
   // Unrefined error as Q0.16, saturated
   wire signed [SE_W-1:0] err_shift = mul_e + S_ERR;
-  wire [FIELD_W-1:0] err_value = scale_by({{(FIELD_W - PW) {1'b0}}, mul_m}, err_shift, W_E);
+  wire [ERR_W-1:0] err_value;
+  wire [ERR_W-1:0] err_q_unused;
+  wire err_high_unused = err_value[ERR_W-1];
+
+  sbd_solver_shift #(
+      .IN_W    (MW),
+      .OUT_W   (ERR_W),
+      .AMOUNT_W(SE_W),
+      .LEFT_MAX(ERR_W)
+  ) u_err (
+      .clk      (clk),
+      .in_i     ({1'b0, mul_m}),
+      .in_q     ({MW{1'b0}}),
+      .in_amount(err_shift),
+      .out_i    (err_value),
+      .out_q    (err_q_unused)
+  );
+
   // Sequencer
   task automatic begin_pass;
     input [2:0] pass;
@@ -305,7 +334,7 @@ module sbd_solver_refine #(
       pass_reg  <= pass;
       after_reg <= after;
       issue_reg <= 5'd0;
-      drain_reg <= 3'd0;
+      drain_reg <= 5'd0;
     end
   endtask
 
@@ -341,7 +370,7 @@ module sbd_solver_refine #(
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       unrefined_err <= 16'd0;
-    end else if (state_reg == ST_ERR_OUT) begin
+    end else if (state_reg == ST_ERR_OUT && wait_reg == ERR_WAIT) begin
       if (err_zero_reg) begin
         unrefined_err <= 16'd0;
       end else if (err_full_reg) begin
@@ -369,28 +398,35 @@ module sbd_solver_refine #(
       case (state_reg)
         ST_IDLE: begin
           if (start) begin
-            state_reg    <= ST_FRAC;
-            frac_capture <= 1'b1;
-            init_reg     <= 1'b1;
-            product_reg  <= 1'b0;
-            step_reg     <= 5'd0;
-            last_reg     <= 1'b0;
+            state_reg   <= ST_FRAC;
+            wait_reg    <= 3'd0;
+            init_reg    <= 1'b1;
+            product_reg <= 1'b0;
+            step_reg    <= 5'd0;
+            last_reg    <= 1'b0;
           end
         end
         ST_FRAC: begin
-          begin_pass(P_COPY, ST_CORR);
+          // x0 must be in place and its exponent minimum formed before F is taken
+          wait_reg     <= wait_reg + 1'b1;
+          frac_capture <= wait_reg == FRAC_WAIT - 1'b1;
+          if (wait_reg == FRAC_WAIT) begin
+            begin_pass(P_COPY, ST_CORR);
+          end
         end
         ST_PASS: begin
-          if (drain_reg != 3'd0) begin
+          if (drain_reg != 5'd0) begin
             drain_reg <= drain_reg + 1'b1;
-            if (drain_reg == DEPTH[2:0]) begin
-              state_reg    <= after_reg;
-              dot_keep_reg <= dot;
+            if (drain_reg == DEPTH) begin
+              state_reg        <= after_reg;
+              dot_m_reg        <= dot_mant[PW-1:0];
+              dot_norm_reg     <= -dot_shift_wide;
+              dot_positive_reg <= !dot[DOT_W-1] && dot != {DOT_W{1'b0}};
             end
           end else begin
             issue_reg <= issue_reg + 1'b1;
             if (issue_reg == LAST) begin
-              drain_reg <= 3'd1;
+              drain_reg <= 5'd1;
             end
           end
         end
@@ -415,11 +451,11 @@ module sbd_solver_refine #(
           end
         end
         ST_ALPHA: begin
-          if (!dot_positive) begin
+          if (!dot_positive_reg) begin
             begin_pass(P_OUT, ST_ERR);
           end else begin
             // 1 / sigma as rsqrt(sigma)^2
-            begin_rsqrt(dot_m[PW-1:0], dot_norm + sigma_base, ST_ALPHA_INV);
+            begin_rsqrt(dot_m_reg, dot_norm_reg + sigma_base, ST_ALPHA_INV);
           end
         end
         ST_ALPHA_INV: begin
@@ -445,25 +481,32 @@ module sbd_solver_refine #(
         end
         ST_SUB_WAIT: begin
           if (sub_done) begin
+            state_reg <= ST_Z_MIN;
+            wait_reg  <= 3'd0;
+          end
+        end
+        ST_Z_MIN: begin
+          wait_reg <= wait_reg + 1'b1;
+          if (wait_reg == MIN_WAIT) begin
             begin_pass(P_RHO, ST_RHO);
           end
         end
         ST_RHO: begin
-          new_m_reg <= dot_m[PW-1:0];
-          new_e_reg <= dot_norm + rho_base;
-          if (!dot_positive) begin
+          new_m_reg <= dot_m_reg;
+          new_e_reg <= dot_norm_reg + rho_base;
+          if (!dot_positive_reg) begin
             begin_pass(P_OUT, ST_ERR);
           end else if (init_reg) begin
-            rho_m_reg     <= dot_m[PW-1:0];
-            rho_e_reg     <= dot_norm + rho_base;
-            rho0_m_reg    <= dot_m[PW-1:0];
-            rho0_e_reg    <= dot_norm + rho_base;
+            rho_m_reg     <= dot_m_reg;
+            rho_e_reg     <= dot_norm_reg + rho_base;
+            rho0_m_reg    <= dot_m_reg;
+            rho0_e_reg    <= dot_norm_reg + rho_base;
             beta_zero_reg <= 1'b1;
             init_reg      <= 1'b0;
             begin_pass(P_DIR, ST_AFTER_DIR);
           end else begin
             // Early exit against thresh 2^-32 r^H z at x0
-            begin_mul(thresh_m[PW-1:0], thresh_norm - S_THRESH, rho0_m_reg, rho0_e_reg, ST_EXIT);
+            begin_mul(thresh_m, thresh_norm - S_THRESH, rho0_m_reg, rho0_e_reg, ST_EXIT);
           end
         end
         ST_EXIT: begin
@@ -493,22 +536,23 @@ module sbd_solver_refine #(
         end
         ST_ERR: begin
           // T = |x|^2 kept, D = |x0 - x|^2 next
-          new_m_reg    <= dot_m[PW-1:0];
-          new_e_reg    <= dot_norm;
-          err_full_reg <= !dot_positive;
+          new_m_reg    <= dot_m_reg;
+          new_e_reg    <= dot_norm_reg;
+          err_full_reg <= !dot_positive_reg;
           begin_pass(P_DIFF, ST_ERR_D);
         end
         ST_ERR_D: begin
-          err_zero_reg <= !dot_positive;
-          if (!dot_positive || err_full_reg) begin
+          err_zero_reg <= !dot_positive_reg;
+          wait_reg     <= 3'd0;
+          if (!dot_positive_reg || err_full_reg) begin
             state_reg <= ST_ERR_OUT;
           end else begin
-            begin_rsqrt(dot_m[PW-1:0], dot_norm, ST_ERR_ROOT);
+            begin_rsqrt(dot_m_reg, dot_norm_reg, ST_ERR_ROOT);
           end
         end
         ST_ERR_ROOT: begin
           // sqrt(D) = D rsqrt(D), then times rsqrt(T)
-          begin_mul(sq_m_reg, sq_e_reg, dot_m[PW-1:0], dot_norm, ST_ERR_T);
+          begin_mul(sq_m_reg, sq_e_reg, dot_m_reg, dot_norm_reg, ST_ERR_T);
         end
         ST_ERR_T: begin
           mul_x_m_reg <= mul_m;
@@ -520,14 +564,18 @@ module sbd_solver_refine #(
           mul_y_e_reg <= sq_e_reg;
           after_reg   <= ST_ERR_OUT;
           state_reg   <= ST_MUL;
+          wait_reg    <= 3'd0;
         end
         ST_ERR_OUT: begin
-          state_reg <= ST_IDLE;
-          done      <= 1'b1;
+          wait_reg <= wait_reg + 1'b1;
+          if (wait_reg == ERR_WAIT) begin
+            state_reg <= ST_IDLE;
+            done      <= 1'b1;
+          end
         end
         ST_RSQRT_WAIT: begin
-          if (rsqrt_done) begin
-            sq_m_reg  <= rs_y[PW-1:0];
+          if (rs_ready_reg[1]) begin
+            sq_m_reg  <= rs_y;
             sq_e_reg  <= rs_y_e;
             state_reg <= after_reg;
           end
@@ -552,12 +600,5 @@ module sbd_solver_refine #(
       rs_half_reg <= (rs_e_reg[0] ? rs_e_reg - 1 : rs_e_reg) >>> 1;
     end
   end
-
-  wire unused_high = ^{
-    dot_m[FIELD_W-1:PW],
-    thresh_m[FIELD_W-1:PW],
-    rs_y[FIELD_W-1:PW],
-    err_value[FIELD_W-1:16]
-  };
 
 endmodule

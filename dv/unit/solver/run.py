@@ -16,7 +16,8 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 import sbd_adapt_model as model  # noqa: E402
 
-RTL = ["sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_ram_1r1w.v", "sbd_solver_mac.v",
+RTL = ["sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_ram_1r1w.v", "sbd_solver_shift.v",
+       "sbd_solver_len.v", "sbd_solver_norm.v", "sbd_solver_exp_min.v", "sbd_solver_mac.v",
        "sbd_solver_load.v", "sbd_solver_ctrl.v", "sbd_solver_vec.v", "sbd_solver_update.v",
        "sbd_solver_pass.v", "sbd_solver_refine.v", "sbd_solver.v"]
 N = 24
