@@ -223,7 +223,9 @@ adds ``LOADING`` mantissa steps of the largest diagonal entry to the
 diagonal, and factors it as ``L·L^H`` with one complex MAC and one pipelined
 reciprocal square root. A pivot that is not positive aborts the iteration
 with ``PIVOT_FAIL`` and leaves tables and coefficients untouched. Forward and
-back substitution give the first solution ``x0`` of ``A·dc = b``.
+back substitution give the first solution ``x0`` of ``A·dc = b``. Every solve
+clears ``x0`` when it starts, so after a pivot failure ``x0`` reads back as
+zero rather than as the previous solution.
 Refinement runs preconditioned conjugate gradient on the exact system, with
 ``r = b - A·dc`` and ``A·p`` computed exactly by the correlation engine from
 the unscaled accumulators, for ``REFINE_STEPS`` steps or until the residual
@@ -243,6 +245,16 @@ agrees with the unloaded float64 solution to -60 dB for condition numbers up
 to 1e6. The refinement stops early when ``r^H·z`` has fallen below
 ``REFINE_THRESHOLD·2^-32`` times its value at ``x0``. A diagonal entry of ``A``
 that is zero or negative before loading counts as a pivot failure.
+
+Each refinement step runs five passes over the 24 entries (the lengths of
+``q``, ``p^H·q``, the updates of ``x`` and ``r``, ``r^H·z`` and the new
+direction ``p``), besides one correlator request and one pair of
+substitutions. A pass issues one entry a cycle into a 16-stage pipeline in
+which every shift and saturation, every normalisation and every product has
+its own stage, so it takes 40 cycles. The unit bench
+(``python3 dv/unit/solver/run.py``) measures 1,886 cycles a step with its
+360-cycle correlator, of which about 200 are the passes and most of the rest
+are the substitutions.
 
 Note that the Gram matrix of a real capture can be far worse conditioned
 than 1e6 (about 2e9 unscaled on the bench PA with the reset tap set). The

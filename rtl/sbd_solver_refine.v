@@ -66,7 +66,7 @@ module sbd_solver_refine #(
   localparam [4:0] DEPTH = 5'd16;
   localparam [2:0] MIN_WAIT = 3'd2;
   localparam [2:0] FRAC_WAIT = 3'd3;
-  localparam [2:0] ERR_WAIT = 3'd2;
+  localparam [2:0] ERR_WAIT = 3'd3;
 
   // Widths and exponent constants in the types they are used with
   localparam signed [SE_W-1:0] RSQRT_FRAC = 12'sd22;
@@ -306,7 +306,8 @@ module sbd_solver_refine #(
   end
 
   // Unrefined error as Q0.16, saturated
-  wire signed [SE_W-1:0] err_shift = mul_e + S_ERR;
+  reg [MW-1:0] err_in_reg;
+  reg signed [SE_W-1:0] err_shift_reg;
   wire [ERR_W-1:0] err_value;
   wire [ERR_W-1:0] err_q_unused;
   wire err_high_unused = err_value[ERR_W-1];
@@ -318,12 +319,17 @@ module sbd_solver_refine #(
       .LEFT_MAX(ERR_W)
   ) u_err (
       .clk      (clk),
-      .in_i     ({1'b0, mul_m}),
+      .in_i     (err_in_reg),
       .in_q     ({MW{1'b0}}),
-      .in_amount(err_shift),
+      .in_amount(err_shift_reg),
       .out_i    (err_value),
       .out_q    (err_q_unused)
   );
+
+  always @(posedge clk) begin
+    err_in_reg    <= {1'b0, mul_m};
+    err_shift_reg <= mul_e + S_ERR;
+  end
 
   // Sequencer
   task automatic begin_pass;

@@ -235,6 +235,8 @@ def check_case(case, run, sols, coef_pending, vecs):
     errors, notes = [], []
     if run is None:
         return ["no done"], notes
+    if run["fail"] and any(sols.get(32 + j, (0, 0, 0)) != (0, 0, 0) for j in range(N)):
+        errors.append("x0 not cleared after pivot_fail")
     if case["expect_fail"]:
         if not run["fail"]:
             errors.append("pivot_fail expected")
