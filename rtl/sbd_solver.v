@@ -307,7 +307,6 @@ module sbd_solver (
       .mac_out_q      (mac_out_q),
       .block          (block),
       .recip_shift    (recip_shift),
-      .sub_wait       (sub_wait),
       .sub_capture    (sub_wait && mac_out_valid),
       .sub_norm       (sub_norm),
       .result_exp     (result_exp),

@@ -59,20 +59,6 @@ module sbd_solver_load #(
   localparam [1:0] ST_LOAD = 2'd2;
   localparam [1:0] ST_DRAIN = 2'd3;
 
-  // Bits needed for a signed value
-  function automatic [LEN_W-1:0] signed_len;
-    input [ACC_W-1:0] value;
-    integer bit_index;
-    begin
-      signed_len = 1;
-      for (bit_index = 0; bit_index < ACC_W - 1; bit_index = bit_index + 1) begin
-        if (value[bit_index] != value[ACC_W-1]) begin
-          signed_len = bit_index[LEN_W-1:0] + 6'd2;
-        end
-      end
-    end
-  endfunction
-
   reg [1:0] state_reg;
   reg [RD_ADDR_W-1:0] addr_reg;
   reg [4:0] row_reg;
@@ -182,26 +168,6 @@ module sbd_solver_load #(
   wire [ACC_W-1:0] rd_q = acc_rd_data[FIELD_W+:ACC_W];
   wire [2*FIELD_W-1:0] rd_data_unused = acc_rd_data;
 
-  // Diagonal shifts, h = floor(msb / 2)
-  wire [LEN_W-1:0] diag_len = signed_len(rd_i);
-  wire [LEN_W-1:0] diag_msb = diag_len - 6'd2;
-  wire diag_msb_unused = diag_msb[0];
-  wire diag_bad = rd_i[ACC_W-1] || rd_i == {ACC_W{1'b0}};
-
-  always @(posedge clk) begin
-    if (!rst_n || (state_reg == ST_IDLE && start)) begin
-      fail <= 1'b0;
-    end else if (pipe_valid_reg[0] && tag_diag_reg && diag_bad) begin
-      fail <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tag_diag_reg && pipe_valid_reg[0]) begin
-      shift_reg[tag_row_reg] <= diag_bad ? {SHIFT_W{1'b0}} : diag_msb[SHIFT_W:1];
-    end
-  end
-
   // Stage 1: entry and its scale 2^-(h_r + h_c - 15), one extra bit kept for rounding
   reg signed [ACC_W-1:0] x_i_reg;
   reg signed [ACC_W-1:0] x_q_reg;
@@ -256,7 +222,6 @@ module sbd_solver_load #(
 
   reg signed [STEER_W-1:0] y_i_reg;
   reg signed [STEER_W-1:0] y_q_reg;
-  reg [LEN_W-1:0] len_reg;
   reg b_zero_reg;
   reg signed [ACC_W-1:0] b_i_reg;
   reg signed [ACC_W-1:0] b_q_reg;
@@ -267,13 +232,32 @@ module sbd_solver_load #(
   reg [4:0] index2_reg;
   reg [RAM_ADDR_W-1:0] addr2_reg;
 
-  wire [LEN_W-1:0] len_i = signed_len(x_i_reg);
-  wire [LEN_W-1:0] len_q = signed_len(x_q_reg);
+  wire [LEN_W-1:0] b_len;
+  wire [LEN_W-1:0] diag_len;
+
+  sbd_solver_len #(
+      .IN_W (ACC_W),
+      .LEN_W(LEN_W)
+  ) u_len (
+      .clk    (clk),
+      .in_i   (x_i_reg),
+      .in_q   (x_q_reg),
+      .out_len(b_len)
+  );
+
+  sbd_solver_len #(
+      .IN_W (ACC_W),
+      .LEN_W(LEN_W)
+  ) u_diag_len (
+      .clk    (clk),
+      .in_i   (x_i_reg),
+      .in_q   ({ACC_W{1'b0}}),
+      .out_len(diag_len)
+  );
 
   always @(posedge clk) begin
     y_i_reg      <= clamp_steer(steer_i);
     y_q_reg      <= is_diag1_reg ? {STEER_W{1'b0}} : clamp_steer(steer_q);
-    len_reg      <= len_i > len_q ? len_i : len_q;
     b_zero_reg   <= x_i_reg == {ACC_W{1'b0}} && x_q_reg == {ACC_W{1'b0}};
     b_i_reg      <= x_i_reg;
     b_q_reg      <= x_q_reg;
@@ -285,13 +269,32 @@ module sbd_solver_load #(
     addr2_reg    <= addr1_reg;
   end
 
+  // Diagonal shifts, h = floor(msb / 2)
+  wire [LEN_W-1:0] diag_msb = diag_len - 6'd2;
+  wire diag_msb_unused = diag_msb[0];
+  wire diag_bad = b_i_reg[ACC_W-1] || b_i_reg == {ACC_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || (state_reg == ST_IDLE && start)) begin
+      fail <= 1'b0;
+    end else if (pipe_valid_reg[2] && is_read2_reg && diag_bad) begin
+      fail <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (is_read2_reg && pipe_valid_reg[2]) begin
+      shift_reg[index2_reg] <= diag_bad ? {SHIFT_W{1'b0}} : diag_msb[SHIFT_W:1];
+    end
+  end
+
   // Stage 3: rounded mantissa, or the normalised b mantissa
   localparam signed [STEER_W-1:0] HALF = 1;
   wire signed [STEER_W-1:0] half_up_i = (y_i_reg + HALF) >>> 1;
   wire signed [STEER_W-1:0] half_up_q = (y_q_reg + HALF) >>> 1;
   wire signed [NORM_W-1:0] norm_i = {b_i_reg, {(VEC_W - 1) {1'b0}}};
   wire signed [NORM_W-1:0] norm_q = {b_q_reg, {(VEC_W - 1) {1'b0}}};
-  wire [LEN_W-1:0] norm_shift = len_reg - 1'b1;
+  wire [LEN_W-1:0] norm_shift = b_len - 1'b1;
   wire signed [NORM_W-1:0] b_norm_i = norm_i >>> norm_shift;
   wire signed [NORM_W-1:0] b_norm_q = norm_q >>> norm_shift;
   wire [NORM_W-VEC_W-1:0] b_norm_unused = b_norm_i[NORM_W-1:VEC_W] ^ b_norm_q[NORM_W-1:VEC_W];
@@ -326,7 +329,7 @@ module sbd_solver_load #(
     w_i_reg <= b_norm_i[VEC_W-1:0];
     w_q_reg <= b_norm_q[VEC_W-1:0];
     w_exp_reg    <= b_zero_reg ? EXP_ZERO
-        : {{(EXP_W - SHIFT_W) {1'b0}}, b_shift2_reg} + VEC_W[EXP_W-1:0] - {{(EXP_W - LEN_W) {1'b0}}, len_reg};
+        : {{(EXP_W - SHIFT_W) {1'b0}}, b_shift2_reg} + VEC_W[EXP_W-1:0] - {{(EXP_W - LEN_W) {1'b0}}, b_len};
     is_b3_reg <= is_b2_reg;
     is_read3_reg <= is_read2_reg;
     is_diag3_reg <= is_diag2_reg;

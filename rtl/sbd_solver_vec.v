@@ -24,7 +24,6 @@ module sbd_solver_vec #(
     // Row scale
     input  wire [      EXP_W-1:0] block,
     input  wire [RSQRT_EXP_W-1:0] recip_shift,
-    input  wire                   sub_wait,
     input  wire                   sub_capture,
     input  wire                   sub_norm,
     output wire [      EXP_W-1:0] result_exp,
@@ -53,19 +52,6 @@ module sbd_solver_vec #(
   localparam [EXP_W-1:0] EXP_ZERO = {1'b0, {(EXP_W - 1) {1'b1}}};
   localparam signed [VEC_W-1:0] ROUND_HALF = 1;
   localparam signed [VEC_W-1:0] OP_MAX = (1 << (OP_W - 1)) - 1;
-
-  function automatic [LEN_W-1:0] signed_len;
-    input [ACC_W-1:0] value;
-    integer bit_index;
-    begin
-      signed_len = 1;
-      for (bit_index = 0; bit_index < ACC_W - 1; bit_index = bit_index + 1) begin
-        if (value[bit_index] != value[ACC_W-1]) begin
-          signed_len = bit_index[LEN_W-1:0] + 6'd2;
-        end
-      end
-    end
-  endfunction
 
   // Vector entry aligned to block exponent G as an 18-bit operand, W * 2^(G - e - 10)
   function automatic [OP_W-1:0] align_operand;
@@ -140,13 +126,25 @@ module sbd_solver_vec #(
   // Row sum and its normalisation to 18 bits
   reg signed [ACC_W-1:0] sum_i_reg;
   reg signed [ACC_W-1:0] sum_q_reg;
-  reg [LEN_W-1:0] sum_len_reg;
   reg signed [LEN_W:0] norm_shift_reg;
+
+  // Length of the MAC output, ready in the cycle after the sum
+  wire [LEN_W-1:0] sum_len;
+
+  sbd_solver_len #(
+      .IN_W (ACC_W),
+      .LEN_W(LEN_W)
+  ) u_sum_len (
+      .clk    (clk),
+      .in_i   (mac_out_i),
+      .in_q   (mac_out_q),
+      .out_len(sum_len)
+  );
 
   wire signed [ACC_W+OP_W-2:0] sum_wide_i = {sum_i_reg, {(OP_W - 1) {1'b0}}};
   wire signed [ACC_W+OP_W-2:0] sum_wide_q = {sum_q_reg, {(OP_W - 1) {1'b0}}};
-  wire signed [ACC_W+OP_W-2:0] sum_norm_i = sum_wide_i >>> (sum_len_reg - 1'b1);
-  wire signed [ACC_W+OP_W-2:0] sum_norm_q = sum_wide_q >>> (sum_len_reg - 1'b1);
+  wire signed [ACC_W+OP_W-2:0] sum_norm_i = sum_wide_i >>> (sum_len - 1'b1);
+  wire signed [ACC_W+OP_W-2:0] sum_norm_q = sum_wide_q >>> (sum_len - 1'b1);
   wire [2*(ACC_W-1)-1:0] sum_norm_unused = {
     sum_norm_i[ACC_W+OP_W-2:OP_W], sum_norm_q[ACC_W+OP_W-2:OP_W]
   };
@@ -156,14 +154,10 @@ module sbd_solver_vec #(
       sum_i_reg <= mac_out_i;
       sum_q_reg <= mac_out_q;
     end
-    if (sub_wait) begin
-      sum_len_reg <= signed_len(mac_out_i) > signed_len(mac_out_q) ? signed_len(mac_out_i) :
-          signed_len(mac_out_q);
-    end
     if (sub_norm) begin
       norm_i         <= sum_norm_i[OP_W-1:0];
       norm_q         <= sum_norm_q[OP_W-1:0];
-      norm_shift_reg <= {1'b0, sum_len_reg} - OP_LEN;
+      norm_shift_reg <= {1'b0, sum_len} - OP_LEN;
       result_zero    <= sum_i_reg == {ACC_W{1'b0}} && sum_q_reg == {ACC_W{1'b0}};
     end
   end
