@@ -307,7 +307,6 @@ module sbd_solver (
       .mac_out_q      (mac_out_q),
       .block          (block),
       .recip_shift    (recip_shift),
-      .sub_wait       (sub_wait),
       .sub_capture    (sub_wait && mac_out_valid),
       .sub_norm       (sub_norm),
       .result_exp     (result_exp),
@@ -549,6 +548,7 @@ module sbd_solver (
   ) u_update (
       .clk         (clk),
       .rst_n       (rst_n),
+      .clear       (load_start),
       .coef        (coef),
       .coef_pending(coef_pending),
       .busy        (update_busy),

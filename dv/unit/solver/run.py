@@ -17,7 +17,8 @@ sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "mod
 import sbd_adapt_model as model  # noqa: E402
 from run import verilator_build  # noqa: E402
 
-RTL = ["sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_ram_1r1w.v", "sbd_solver_mac.v",
+RTL = ["sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_ram_1r1w.v", "sbd_solver_shift.v",
+       "sbd_solver_len.v", "sbd_solver_norm.v", "sbd_solver_exp_min.v", "sbd_solver_mac.v",
        "sbd_solver_load.v", "sbd_solver_ctrl.v", "sbd_solver_vec.v", "sbd_solver_update.v",
        "sbd_solver_pass.v", "sbd_solver_refine.v", "sbd_solver.v"]
 N = 24
@@ -228,6 +229,8 @@ def check_case(case, run, sols, coef_pending, vecs):
     errors, notes = [], []
     if run is None:
         return ["no done"], notes
+    if run["fail"] and any(sols.get(32 + j, (0, 0, 0)) != (0, 0, 0) for j in range(N)):
+        errors.append("x0 not cleared after pivot_fail")
     if case["expect_fail"]:
         if not run["fail"]:
             errors.append("pivot_fail expected")
