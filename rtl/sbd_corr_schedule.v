@@ -3,465 +3,447 @@
 // loc_word and b_word are {lane, entry} of a readback address and of b_i
 module sbd_corr_schedule (
     input  wire [  4:0] gram_cycle,
-    output reg  [207:0] gram_word,
+    output wire [207:0] gram_word,
     input  wire [  4:0] prod_row,
     input  wire         prod_round,
-    output reg  [191:0] prod_word,
+    output wire [191:0] prod_word,
     input  wire [  8:0] loc_addr,
-    output reg  [  8:0] loc_word,
-    output reg          loc_valid,
+    output wire [  8:0] loc_word,
+    output wire         loc_valid,
     input  wire [  4:0] b_row,
-    output reg  [  8:0] b_word
+    output wire [  8:0] b_word
 );
 
-  always @(*) begin
-    case (gram_cycle)
-      5'd0:    gram_word = 208'h780b805a02c01580a8052028013809804a024011808804202001;
-      5'd1:    gram_word = 208'h40144080045023011029204e02b80d806a03401980c806203001;
-      5'd2:    gram_word = 208'h781540a605002a01244a404f0a2010c08614c02081080ae04702;
-      5'd3:    gram_word = 208'hb05542961490a8051c6841530a2855809014d025814448214a02;
-      5'd4:    gram_word = 208'h2892c49814e0a9055069a148123055028e2570a385148a214a0a;
-      5'd5:    gram_word = 208'hb89384a6244126892c8aa2461a3092849c34b1a40d14a8424312;
-      5'd6:    gram_word = 208'h48d3c6a23541278928aa43501a809484924472268d28c9825612;
-      5'd7:    gram_word = 208'h50d4c6944551a20d4caac3462218d448a844f226115ce9c4451a;
-      5'd8:    gram_word = 208'h411408986532260d50ca054d22b8d548a85572a911310ae4482a;
-      5'd9:    gram_word = 208'hb1138aae64f2a39554c9a64c2a21118a8c65632a954d09a54e32;
-      5'd10:   gram_word = 208'h4952cc94747324995d4a26522a8952caa46473ab152529064f32;
-      5'd11:   gram_word = 208'h71d40cac74d4261d3969074b3a7a54cc9a7504a91d392a67493a;
-      5'd12:   gram_word = 208'ha9d50e9c854428a1358a27514aa253ceaa8534a5213d4a085742;
-      5'd13:   gram_word = 208'h6292509e84d5a921498ac955526a940eae94b52a2949a9694c4a;
-      5'd14:   gram_word = 208'h7ad590aa9565a52539aa0b535a5ad210a2a56527b15da9ca5062;
-      5'd15:   gram_word = 208'hbad294a4b53629a949ea8b4e62aad2d098b516283551caac516a;
-      5'd16:   gram_word = 208'h631494ace4e728ad55eaec4d6ab35352acc556abb94e09ef5282;
-      5'd17:   gram_word = 208'h9b94daa0f5082b41462aae567a8394929ed4f72bbd5a8a8f5592;
-      5'd18:   gram_word = 208'hac151aaf05792b4d5e2a73528a9c9414a2e5272a4156aa71579a;
-      5'd19:   gram_word = 208'ha4945ea9157b2bd102ec0177baacd518a6f5182ac55acad256aa;
-      5'd20:   gram_word = 208'ha4d012c07608b059818c000083a515a2af55292051804eb44053;
-      5'd21:   gram_word = 208'h00002ac03605b00280ac00603303d810c0d600401181cc12609b;
-      default: gram_word = 208'h0;
-    endcase
-  end
+  assign gram_word =
+      ({208{gram_cycle == 5'd0}} & 208'h780b805a02c01580a8052028013809804a024011808804202001)
+    | ({208{gram_cycle == 5'd1}} & 208'h40144080045023011029204e02b80d806a03401980c806203001)
+    | ({208{gram_cycle == 5'd2}} & 208'h781540a605002a01244a404f0a2010c08614c02081080ae04702)
+    | ({208{gram_cycle == 5'd3}} & 208'hb05542961490a8051c6841530a2855809014d025814448214a02)
+    | ({208{gram_cycle == 5'd4}} & 208'h2892c49814e0a9055069a148123055028e2570a385148a214a0a)
+    | ({208{gram_cycle == 5'd5}} & 208'hb89384a6244126892c8aa2461a3092849c34b1a40d14a8424312)
+    | ({208{gram_cycle == 5'd6}} & 208'h48d3c6a23541278928aa43501a809484924472268d28c9825612)
+    | ({208{gram_cycle == 5'd7}} & 208'h50d4c6944551a20d4caac3462218d448a844f226115ce9c4451a)
+    | ({208{gram_cycle == 5'd8}} & 208'h411408986532260d50ca054d22b8d548a85572a911310ae4482a)
+    | ({208{gram_cycle == 5'd9}} & 208'hb1138aae64f2a39554c9a64c2a21118a8c65632a954d09a54e32)
+    | ({208{gram_cycle == 5'd10}} & 208'h4952cc94747324995d4a26522a8952caa46473ab152529064f32)
+    | ({208{gram_cycle == 5'd11}} & 208'h71d40cac74d4261d3969074b3a7a54cc9a7504a91d392a67493a)
+    | ({208{gram_cycle == 5'd12}} & 208'ha9d50e9c854428a1358a27514aa253ceaa8534a5213d4a085742)
+    | ({208{gram_cycle == 5'd13}} & 208'h6292509e84d5a921498ac955526a940eae94b52a2949a9694c4a)
+    | ({208{gram_cycle == 5'd14}} & 208'h7ad590aa9565a52539aa0b535a5ad210a2a56527b15da9ca5062)
+    | ({208{gram_cycle == 5'd15}} & 208'hbad294a4b53629a949ea8b4e62aad2d098b516283551caac516a)
+    | ({208{gram_cycle == 5'd16}} & 208'h631494ace4e728ad55eaec4d6ab35352acc556abb94e09ef5282)
+    | ({208{gram_cycle == 5'd17}} & 208'h9b94daa0f5082b41462aae567a8394929ed4f72bbd5a8a8f5592)
+    | ({208{gram_cycle == 5'd18}} & 208'hac151aaf05792b4d5e2a73528a9c9414a2e5272a4156aa71579a)
+    | ({208{gram_cycle == 5'd19}} & 208'ha4945ea9157b2bd102ec0177baacd518a6f5182ac55acad256aa)
+    | ({208{gram_cycle == 5'd20}} & 208'ha4d012c07608b059818c000083a515a2af55292051804eb44053)
+    | ({208{gram_cycle == 5'd21}} & 208'h00002ac03605b00280ac00603303d810c0d600401181cc12609b);
 
   wire [5:0] prod_select = {prod_row, prod_round};
 
-  always @(*) begin
-    case (prod_select)
-      6'd0:    prod_word = 192'h403883003283303000483703205185000605085105b85385;
-      6'd1:    prod_word = 192'h785a85985805a05000905000000b07000687587000000507;
-      6'd2:    prod_word = 192'hb07a87587487807203107785287a09185b89045000087509;
-      6'd3:    prod_word = 192'h000000609709909000689987309000407000389000889000;
-      6'd4:    prod_word = 192'h28958998b20b68b4850c740930b50b38900000004510b18b;
-      6'd5:    prod_word = 192'hb8b70b000a0d78d000a8b00080d90d00000000088760db0d;
-      6'd6:    prod_word = 192'h48d78d88da8f20f38790d30b18f0450c558b40b00000014b;
-      6'd7:    prod_word = 192'h50f98f000000611a09b0f80db9100070b00068d00000028f;
-      6'd8:    prod_word = 192'h41181150f14b1cf0c300030f04588f48d38d60f28970f000;
-      6'd9:    prod_word = 192'hb1300000099100058b000691213a91a0f78f911000b91000;
-      6'd10:   prod_word = 192'h14971300004339350d8116130c7313a11b91a932496931cf;
-      6'd11:   prod_word = 192'h49500000079300098f000915895595000000b1528b000411;
-      6'd12:   prod_word = 192'h000595611395043a116931cb0c92d3313b1300050d415713;
-      6'd13:   prod_word = 192'h000817b93000495a9389524f14b997915000000000000795;
-      6'd14:   prod_word = 192'h717a195153552d31c741759700079914924d0c9b8f997045;
-      6'd15:   prod_word = 192'ha99000b1700061700089900000081b697395917000000497;
-      6'd16:   prod_word = 192'h04349b7196978990003d714900041d0c70001cb6113552d1;
-      6'd17:   prod_word = 192'h251b1d79ba1991b00000000000059fa99000519993819b99;
-      6'd18:   prod_word = 192'h1cd45ba9d0c73551450438997976a124d81700049559b3d7;
-      6'd19:   prod_word = 192'h2d500000000051d000b1b000a19923b9b99900071700061b;
-      6'd20:   prod_word = 192'h1cf51f24f0004dd2cd000a9b69b14b89d59b45934d71d047;
-      6'd21:   prod_word = 192'h61b9213d500099fb95000000000825000b1da1b7990000c9;
-      6'd22:   prod_word = 192'h79d1490c769b8a124b81d3d759d2d561f1cb0470004db000;
-      6'd23:   prod_word = 192'hb9f35591fb1d000717a1f99da9f45f00055b000000000000;
-      6'd24:   prod_word = 192'h55b0000c999f1d1699ba12d3000a275df04524f45114d4db;
-      6'd25:   prod_word = 192'h6210003510003d791b00071f000000b2189f79d000a9f81d;
-      6'd26:   prod_word = 192'h0009a300045714b6590c925155b4e13d70471cd91b2d389f;
-      6'd27:   prod_word = 192'h000a250005db00071d3536a1b210007a3aa181fb9d000000;
-      6'd28:   prod_word = 192'h3d714b4590c90005d7aa30438230001cb7a3ba14d724f353;
-      6'd29:   prod_word = 192'h9a32d3b217210006dd00065f0000008a5925000a1f55d000;
-      6'd30:   prod_word = 192'h0451cd45b2d314d91f0000c54d73d96e324f65d5597a1355;
-      6'd31:   prod_word = 192'h5dd8a7823000000aa1000b230000009a7763ba3000a23000;
-      6'd32:   prod_word = 192'haa52517e30450c70002d11cd14d3db0004d76df9a145965d;
-      6'd33:   prod_word = 192'h000357ba5823b230005dd0007635650008a7a25000000921;
-      6'd34:   prod_word = 192'h0000431cd0004598a33554d92d524f55d65faa71470c96df;
-      6'd35:   prod_word = 192'h0007e7a270005e1ba53d9925000b297658670000009a5000;
-      6'd36:   prod_word = 192'ha275615dfba50c965b0452d59a514d3557652516dbb27861;
-      6'd37:   prod_word = 192'h00000000000045b7df1cd8e50004e30009293d7000000aa3;
-      6'd38:   prod_word = 192'h7631cf04525155f2cf9a50c79653577e74d90004533d7ba5;
-      6'd39:   prod_word = 192'ha296e314b65fb250000005ddaa70000000000008618e5000;
-      6'd40:   prod_word = 192'h9673d98e714d0451c95df0004d90c924f00055b75f7e3000;
-      6'd41:   prod_word = 192'h9e96e5000459ba7351000000a296672d1000865b23aa9000;
-      6'd42:   prod_word = 192'h3d90454dd1cf00035314b55b5df2514596e12d3aa565f963;
-      6'd43:   prod_word = 192'h8650c70000000007e17630009e7000ba90008e7000a69b27;
-      6'd44:   prod_word = 192'h0c745d3d75dd8630001cf7e36e10476613532d5a6396714d;
-      6'd45:   prod_word = 192'h253000761ba79e50004db0000008e900055d000b27000ae7;
-      6'd46:   prod_word = 192'h14b000353965a67555661ba71d10004db0c97613cf045459;
-      6'd47:   prod_word = 192'h5df000865b670008e5000000000000ae92d17e36dd2519e5;
-      default: prod_word = 192'h0;
-    endcase
-  end
+  assign prod_word =
+      ({192{prod_select == 6'd0}} & 192'h403883003283303000483703205185000605085105b85385)
+    | ({192{prod_select == 6'd1}} & 192'h785a85985805a05000905000000b07000687587000000507)
+    | ({192{prod_select == 6'd2}} & 192'hb07a87587487807203107785287a09185b89045000087509)
+    | ({192{prod_select == 6'd3}} & 192'h000000609709909000689987309000407000389000889000)
+    | ({192{prod_select == 6'd4}} & 192'h28958998b20b68b4850c740930b50b38900000004510b18b)
+    | ({192{prod_select == 6'd5}} & 192'hb8b70b000a0d78d000a8b00080d90d00000000088760db0d)
+    | ({192{prod_select == 6'd6}} & 192'h48d78d88da8f20f38790d30b18f0450c558b40b00000014b)
+    | ({192{prod_select == 6'd7}} & 192'h50f98f000000611a09b0f80db9100070b00068d00000028f)
+    | ({192{prod_select == 6'd8}} & 192'h41181150f14b1cf0c300030f04588f48d38d60f28970f000)
+    | ({192{prod_select == 6'd9}} & 192'hb1300000099100058b000691213a91a0f78f911000b91000)
+    | ({192{prod_select == 6'd10}} & 192'h14971300004339350d8116130c7313a11b91a932496931cf)
+    | ({192{prod_select == 6'd11}} & 192'h49500000079300098f000915895595000000b1528b000411)
+    | ({192{prod_select == 6'd12}} & 192'h000595611395043a116931cb0c92d3313b1300050d415713)
+    | ({192{prod_select == 6'd13}} & 192'h000817b93000495a9389524f14b997915000000000000795)
+    | ({192{prod_select == 6'd14}} & 192'h717a195153552d31c741759700079914924d0c9b8f997045)
+    | ({192{prod_select == 6'd15}} & 192'ha99000b1700061700089900000081b697395917000000497)
+    | ({192{prod_select == 6'd16}} & 192'h04349b7196978990003d714900041d0c70001cb6113552d1)
+    | ({192{prod_select == 6'd17}} & 192'h251b1d79ba1991b00000000000059fa99000519993819b99)
+    | ({192{prod_select == 6'd18}} & 192'h1cd45ba9d0c73551450438997976a124d81700049559b3d7)
+    | ({192{prod_select == 6'd19}} & 192'h2d500000000051d000b1b000a19923b9b99900071700061b)
+    | ({192{prod_select == 6'd20}} & 192'h1cf51f24f0004dd2cd000a9b69b14b89d59b45934d71d047)
+    | ({192{prod_select == 6'd21}} & 192'h61b9213d500099fb95000000000825000b1da1b7990000c9)
+    | ({192{prod_select == 6'd22}} & 192'h79d1490c769b8a124b81d3d759d2d561f1cb0470004db000)
+    | ({192{prod_select == 6'd23}} & 192'hb9f35591fb1d000717a1f99da9f45f00055b000000000000)
+    | ({192{prod_select == 6'd24}} & 192'h55b0000c999f1d1699ba12d3000a275df04524f45114d4db)
+    | ({192{prod_select == 6'd25}} & 192'h6210003510003d791b00071f000000b2189f79d000a9f81d)
+    | ({192{prod_select == 6'd26}} & 192'h0009a300045714b6590c925155b4e13d70471cd91b2d389f)
+    | ({192{prod_select == 6'd27}} & 192'h000a250005db00071d3536a1b210007a3aa181fb9d000000)
+    | ({192{prod_select == 6'd28}} & 192'h3d714b4590c90005d7aa30438230001cb7a3ba14d724f353)
+    | ({192{prod_select == 6'd29}} & 192'h9a32d3b217210006dd00065f0000008a5925000a1f55d000)
+    | ({192{prod_select == 6'd30}} & 192'h0451cd45b2d314d91f0000c54d73d96e324f65d5597a1355)
+    | ({192{prod_select == 6'd31}} & 192'h5dd8a7823000000aa1000b230000009a7763ba3000a23000)
+    | ({192{prod_select == 6'd32}} & 192'haa52517e30450c70002d11cd14d3db0004d76df9a145965d)
+    | ({192{prod_select == 6'd33}} & 192'h000357ba5823b230005dd0007635650008a7a25000000921)
+    | ({192{prod_select == 6'd34}} & 192'h0000431cd0004598a33554d92d524f55d65faa71470c96df)
+    | ({192{prod_select == 6'd35}} & 192'h0007e7a270005e1ba53d9925000b297658670000009a5000)
+    | ({192{prod_select == 6'd36}} & 192'ha275615dfba50c965b0452d59a514d3557652516dbb27861)
+    | ({192{prod_select == 6'd37}} & 192'h00000000000045b7df1cd8e50004e30009293d7000000aa3)
+    | ({192{prod_select == 6'd38}} & 192'h7631cf04525155f2cf9a50c79653577e74d90004533d7ba5)
+    | ({192{prod_select == 6'd39}} & 192'ha296e314b65fb250000005ddaa70000000000008618e5000)
+    | ({192{prod_select == 6'd40}} & 192'h9673d98e714d0451c95df0004d90c924f00055b75f7e3000)
+    | ({192{prod_select == 6'd41}} & 192'h9e96e5000459ba7351000000a296672d1000865b23aa9000)
+    | ({192{prod_select == 6'd42}} & 192'h3d90454dd1cf00035314b55b5df2514596e12d3aa565f963)
+    | ({192{prod_select == 6'd43}} & 192'h8650c70000000007e17630009e7000ba90008e7000a69b27)
+    | ({192{prod_select == 6'd44}} & 192'h0c745d3d75dd8630001cf7e36e10476613532d5a6396714d)
+    | ({192{prod_select == 6'd45}} & 192'h253000761ba79e50004db0000008e900055d000b27000ae7)
+    | ({192{prod_select == 6'd46}} & 192'h14b000353965a67555661ba71d10004db0c97613cf045459)
+    | ({192{prod_select == 6'd47}} & 192'h5df000865b670008e5000000000000ae92d17e36dd2519e5);
 
-  always @(*) begin
-    case (loc_addr)
-      9'd0:    loc_word = {4'd13, 5'd1};
-      9'd1:    loc_word = {4'd3, 5'd2};
-      9'd2:    loc_word = {4'd2, 5'd2};
-      9'd3:    loc_word = {4'd6, 5'd2};
-      9'd4:    loc_word = {4'd7, 5'd2};
-      9'd5:    loc_word = {4'd12, 5'd1};
-      9'd6:    loc_word = {4'd11, 5'd1};
-      9'd7:    loc_word = {4'd0, 5'd2};
-      9'd8:    loc_word = {4'd15, 5'd1};
-      9'd9:    loc_word = {4'd9, 5'd1};
-      9'd10:   loc_word = {4'd0, 5'd3};
-      9'd11:   loc_word = {4'd3, 5'd3};
-      9'd12:   loc_word = {4'd4, 5'd2};
-      9'd13:   loc_word = {4'd4, 5'd3};
-      9'd14:   loc_word = {4'd8, 5'd1};
-      9'd15:   loc_word = {4'd15, 5'd2};
-      9'd16:   loc_word = {4'd12, 5'd2};
-      9'd17:   loc_word = {4'd14, 5'd1};
-      9'd18:   loc_word = {4'd9, 5'd2};
-      9'd19:   loc_word = {4'd13, 5'd2};
-      9'd20:   loc_word = {4'd11, 5'd2};
-      9'd21:   loc_word = {4'd14, 5'd2};
-      9'd22:   loc_word = {4'd6, 5'd3};
-      9'd23:   loc_word = {4'd1, 5'd2};
-      9'd24:   loc_word = {4'd1, 5'd3};
-      9'd25:   loc_word = {4'd9, 5'd3};
-      9'd26:   loc_word = {4'd5, 5'd2};
-      9'd27:   loc_word = {4'd10, 5'd1};
-      9'd28:   loc_word = {4'd7, 5'd3};
-      9'd29:   loc_word = {4'd7, 5'd4};
-      9'd30:   loc_word = {4'd3, 5'd4};
-      9'd31:   loc_word = {4'd5, 5'd3};
-      9'd32:   loc_word = {4'd12, 5'd3};
-      9'd33:   loc_word = {4'd0, 5'd4};
-      9'd34:   loc_word = {4'd13, 5'd3};
-      9'd35:   loc_word = {4'd13, 5'd4};
-      9'd36:   loc_word = {4'd9, 5'd4};
-      9'd37:   loc_word = {4'd12, 5'd4};
-      9'd38:   loc_word = {4'd8, 5'd2};
-      9'd39:   loc_word = {4'd11, 5'd3};
-      9'd40:   loc_word = {4'd1, 5'd4};
-      9'd41:   loc_word = {4'd11, 5'd4};
-      9'd42:   loc_word = {4'd8, 5'd3};
-      9'd43:   loc_word = {4'd6, 5'd4};
-      9'd44:   loc_word = {4'd14, 5'd3};
-      9'd45:   loc_word = {4'd15, 5'd3};
-      9'd46:   loc_word = {4'd4, 5'd4};
-      9'd47:   loc_word = {4'd1, 5'd5};
-      9'd48:   loc_word = {4'd0, 5'd5};
-      9'd49:   loc_word = {4'd12, 5'd5};
-      9'd50:   loc_word = {4'd15, 5'd4};
-      9'd51:   loc_word = {4'd7, 5'd5};
-      9'd52:   loc_word = {4'd5, 5'd4};
-      9'd53:   loc_word = {4'd8, 5'd4};
-      9'd54:   loc_word = {4'd10, 5'd2};
-      9'd55:   loc_word = {4'd6, 5'd5};
-      9'd56:   loc_word = {4'd14, 5'd4};
-      9'd57:   loc_word = {4'd1, 5'd6};
-      9'd58:   loc_word = {4'd11, 5'd5};
-      9'd59:   loc_word = {4'd14, 5'd5};
-      9'd60:   loc_word = {4'd11, 5'd6};
-      9'd61:   loc_word = {4'd7, 5'd6};
-      9'd62:   loc_word = {4'd2, 5'd3};
-      9'd63:   loc_word = {4'd6, 5'd6};
-      9'd64:   loc_word = {4'd13, 5'd5};
-      9'd65:   loc_word = {4'd12, 5'd6};
-      9'd66:   loc_word = {4'd9, 5'd5};
-      9'd67:   loc_word = {4'd0, 5'd6};
-      9'd68:   loc_word = {4'd15, 5'd5};
-      9'd69:   loc_word = {4'd7, 5'd7};
-      9'd70:   loc_word = {4'd11, 5'd7};
-      9'd71:   loc_word = {4'd0, 5'd7};
-      9'd72:   loc_word = {4'd8, 5'd5};
-      9'd73:   loc_word = {4'd10, 5'd3};
-      9'd74:   loc_word = {4'd3, 5'd5};
-      9'd75:   loc_word = {4'd15, 5'd6};
-      9'd76:   loc_word = {4'd15, 5'd7};
-      9'd77:   loc_word = {4'd4, 5'd5};
-      9'd78:   loc_word = {4'd11, 5'd8};
-      9'd79:   loc_word = {4'd3, 5'd6};
-      9'd80:   loc_word = {4'd5, 5'd5};
-      9'd81:   loc_word = {4'd14, 5'd6};
-      9'd82:   loc_word = {4'd8, 5'd6};
-      9'd83:   loc_word = {4'd13, 5'd6};
-      9'd84:   loc_word = {4'd9, 5'd6};
-      9'd85:   loc_word = {4'd14, 5'd7};
-      9'd86:   loc_word = {4'd10, 5'd4};
-      9'd87:   loc_word = {4'd12, 5'd7};
-      9'd88:   loc_word = {4'd9, 5'd7};
-      9'd89:   loc_word = {4'd7, 5'd8};
-      9'd90:   loc_word = {4'd7, 5'd9};
-      9'd91:   loc_word = {4'd2, 5'd4};
-      9'd92:   loc_word = {4'd8, 5'd7};
-      9'd93:   loc_word = {4'd4, 5'd6};
-      9'd94:   loc_word = {4'd15, 5'd8};
-      9'd95:   loc_word = {4'd5, 5'd6};
-      9'd96:   loc_word = {4'd13, 5'd7};
-      9'd97:   loc_word = {4'd10, 5'd5};
-      9'd98:   loc_word = {4'd3, 5'd7};
-      9'd99:   loc_word = {4'd8, 5'd8};
-      9'd100:  loc_word = {4'd1, 5'd7};
-      9'd101:  loc_word = {4'd4, 5'd7};
-      9'd102:  loc_word = {4'd14, 5'd8};
-      9'd103:  loc_word = {4'd6, 5'd7};
-      9'd104:  loc_word = {4'd3, 5'd8};
-      9'd105:  loc_word = {4'd12, 5'd8};
-      9'd106:  loc_word = {4'd5, 5'd7};
-      9'd107:  loc_word = {4'd6, 5'd8};
-      9'd108:  loc_word = {4'd15, 5'd9};
-      9'd109:  loc_word = {4'd1, 5'd8};
-      9'd110:  loc_word = {4'd2, 5'd5};
-      9'd111:  loc_word = {4'd6, 5'd9};
-      9'd112:  loc_word = {4'd11, 5'd9};
-      9'd113:  loc_word = {4'd0, 5'd8};
-      9'd114:  loc_word = {4'd15, 5'd10};
-      9'd115:  loc_word = {4'd10, 5'd6};
-      9'd116:  loc_word = {4'd6, 5'd10};
-      9'd117:  loc_word = {4'd8, 5'd9};
-      9'd118:  loc_word = {4'd1, 5'd9};
-      9'd119:  loc_word = {4'd14, 5'd9};
-      9'd120:  loc_word = {4'd12, 5'd9};
-      9'd121:  loc_word = {4'd9, 5'd8};
-      9'd122:  loc_word = {4'd7, 5'd10};
-      9'd123:  loc_word = {4'd8, 5'd10};
-      9'd124:  loc_word = {4'd10, 5'd7};
-      9'd125:  loc_word = {4'd5, 5'd8};
-      9'd126:  loc_word = {4'd3, 5'd9};
-      9'd127:  loc_word = {4'd3, 5'd10};
-      9'd128:  loc_word = {4'd4, 5'd8};
-      9'd129:  loc_word = {4'd5, 5'd9};
-      9'd130:  loc_word = {4'd12, 5'd10};
-      9'd131:  loc_word = {4'd1, 5'd10};
-      9'd132:  loc_word = {4'd11, 5'd10};
-      9'd133:  loc_word = {4'd2, 5'd6};
-      9'd134:  loc_word = {4'd14, 5'd10};
-      9'd135:  loc_word = {4'd13, 5'd8};
-      9'd136:  loc_word = {4'd9, 5'd9};
-      9'd137:  loc_word = {4'd0, 5'd9};
-      9'd138:  loc_word = {4'd0, 5'd10};
-      9'd139:  loc_word = {4'd14, 5'd11};
-      9'd140:  loc_word = {4'd9, 5'd10};
-      9'd141:  loc_word = {4'd5, 5'd10};
-      9'd142:  loc_word = {4'd6, 5'd11};
-      9'd143:  loc_word = {4'd10, 5'd8};
-      9'd144:  loc_word = {4'd10, 5'd9};
-      9'd145:  loc_word = {4'd4, 5'd9};
-      9'd146:  loc_word = {4'd13, 5'd9};
-      9'd147:  loc_word = {4'd4, 5'd10};
-      9'd148:  loc_word = {4'd9, 5'd11};
-      9'd149:  loc_word = {4'd0, 5'd11};
-      9'd150:  loc_word = {4'd13, 5'd10};
-      9'd151:  loc_word = {4'd8, 5'd11};
-      9'd152:  loc_word = {4'd11, 5'd11};
-      9'd153:  loc_word = {4'd5, 5'd11};
-      9'd154:  loc_word = {4'd15, 5'd11};
-      9'd155:  loc_word = {4'd6, 5'd12};
-      9'd156:  loc_word = {4'd6, 5'd13};
-      9'd157:  loc_word = {4'd9, 5'd12};
-      9'd158:  loc_word = {4'd3, 5'd11};
-      9'd159:  loc_word = {4'd1, 5'd11};
-      9'd160:  loc_word = {4'd14, 5'd12};
-      9'd161:  loc_word = {4'd15, 5'd12};
-      9'd162:  loc_word = {4'd13, 5'd11};
-      9'd163:  loc_word = {4'd2, 5'd7};
-      9'd164:  loc_word = {4'd6, 5'd14};
-      9'd165:  loc_word = {4'd14, 5'd13};
-      9'd166:  loc_word = {4'd3, 5'd12};
-      9'd167:  loc_word = {4'd6, 5'd15};
-      9'd168:  loc_word = {4'd2, 5'd8};
-      9'd169:  loc_word = {4'd12, 5'd11};
-      9'd170:  loc_word = {4'd13, 5'd12};
-      9'd171:  loc_word = {4'd13, 5'd13};
-      9'd172:  loc_word = {4'd1, 5'd12};
-      9'd173:  loc_word = {4'd11, 5'd12};
-      9'd174:  loc_word = {4'd11, 5'd13};
-      9'd175:  loc_word = {4'd2, 5'd9};
-      9'd176:  loc_word = {4'd12, 5'd12};
-      9'd177:  loc_word = {4'd5, 5'd12};
-      9'd178:  loc_word = {4'd14, 5'd14};
-      9'd179:  loc_word = {4'd0, 5'd12};
-      9'd180:  loc_word = {4'd2, 5'd10};
-      9'd181:  loc_word = {4'd11, 5'd14};
-      9'd182:  loc_word = {4'd1, 5'd13};
-      9'd183:  loc_word = {4'd0, 5'd13};
-      9'd184:  loc_word = {4'd6, 5'd16};
-      9'd185:  loc_word = {4'd2, 5'd11};
-      9'd186:  loc_word = {4'd7, 5'd11};
-      9'd187:  loc_word = {4'd4, 5'd11};
-      9'd188:  loc_word = {4'd8, 5'd12};
-      9'd189:  loc_word = {4'd6, 5'd17};
-      9'd190:  loc_word = {4'd4, 5'd12};
-      9'd191:  loc_word = {4'd7, 5'd12};
-      9'd192:  loc_word = {4'd13, 5'd14};
-      9'd193:  loc_word = {4'd9, 5'd13};
-      9'd194:  loc_word = {4'd5, 5'd13};
-      9'd195:  loc_word = {4'd14, 5'd15};
-      9'd196:  loc_word = {4'd4, 5'd13};
-      9'd197:  loc_word = {4'd15, 5'd13};
-      9'd198:  loc_word = {4'd7, 5'd13};
-      9'd199:  loc_word = {4'd1, 5'd14};
-      9'd200:  loc_word = {4'd2, 5'd12};
-      9'd201:  loc_word = {4'd6, 5'd18};
-      9'd202:  loc_word = {4'd5, 5'd14};
-      9'd203:  loc_word = {4'd14, 5'd16};
-      9'd204:  loc_word = {4'd11, 5'd15};
-      9'd205:  loc_word = {4'd3, 5'd13};
-      9'd206:  loc_word = {4'd8, 5'd13};
-      9'd207:  loc_word = {4'd4, 5'd14};
-      9'd208:  loc_word = {4'd10, 5'd10};
-      9'd209:  loc_word = {4'd7, 5'd14};
-      9'd210:  loc_word = {4'd5, 5'd15};
-      9'd211:  loc_word = {4'd12, 5'd13};
-      9'd212:  loc_word = {4'd10, 5'd11};
-      9'd213:  loc_word = {4'd15, 5'd14};
-      9'd214:  loc_word = {4'd9, 5'd14};
-      9'd215:  loc_word = {4'd11, 5'd16};
-      9'd216:  loc_word = {4'd13, 5'd15};
-      9'd217:  loc_word = {4'd8, 5'd14};
-      9'd218:  loc_word = {4'd9, 5'd15};
-      9'd219:  loc_word = {4'd7, 5'd15};
-      9'd220:  loc_word = {4'd12, 5'd14};
-      9'd221:  loc_word = {4'd15, 5'd15};
-      9'd222:  loc_word = {4'd15, 5'd16};
-      9'd223:  loc_word = {4'd10, 5'd12};
-      9'd224:  loc_word = {4'd8, 5'd15};
-      9'd225:  loc_word = {4'd3, 5'd14};
-      9'd226:  loc_word = {4'd0, 5'd14};
-      9'd227:  loc_word = {4'd4, 5'd15};
-      9'd228:  loc_word = {4'd10, 5'd13};
-      9'd229:  loc_word = {4'd12, 5'd15};
-      9'd230:  loc_word = {4'd6, 5'd19};
-      9'd231:  loc_word = {4'd1, 5'd15};
-      9'd232:  loc_word = {4'd5, 5'd16};
-      9'd233:  loc_word = {4'd9, 5'd16};
-      9'd234:  loc_word = {4'd8, 5'd16};
-      9'd235:  loc_word = {4'd10, 5'd14};
-      9'd236:  loc_word = {4'd5, 5'd17};
-      9'd237:  loc_word = {4'd3, 5'd15};
-      9'd238:  loc_word = {4'd0, 5'd15};
-      9'd239:  loc_word = {4'd2, 5'd13};
-      9'd240:  loc_word = {4'd14, 5'd17};
-      9'd241:  loc_word = {4'd14, 5'd18};
-      9'd242:  loc_word = {4'd4, 5'd16};
-      9'd243:  loc_word = {4'd7, 5'd16};
-      9'd244:  loc_word = {4'd2, 5'd14};
-      9'd245:  loc_word = {4'd12, 5'd16};
-      9'd246:  loc_word = {4'd4, 5'd17};
-      9'd247:  loc_word = {4'd7, 5'd17};
-      9'd248:  loc_word = {4'd5, 5'd18};
-      9'd249:  loc_word = {4'd4, 5'd18};
-      9'd250:  loc_word = {4'd15, 5'd17};
-      9'd251:  loc_word = {4'd2, 5'd15};
-      9'd252:  loc_word = {4'd9, 5'd17};
-      9'd253:  loc_word = {4'd13, 5'd16};
-      9'd254:  loc_word = {4'd3, 5'd16};
-      9'd255:  loc_word = {4'd1, 5'd16};
-      9'd256:  loc_word = {4'd13, 5'd17};
-      9'd257:  loc_word = {4'd14, 5'd19};
-      9'd258:  loc_word = {4'd10, 5'd15};
-      9'd259:  loc_word = {4'd5, 5'd19};
-      9'd260:  loc_word = {4'd1, 5'd17};
-      9'd261:  loc_word = {4'd10, 5'd16};
-      9'd262:  loc_word = {4'd8, 5'd17};
-      9'd263:  loc_word = {4'd3, 5'd17};
-      9'd264:  loc_word = {4'd12, 5'd17};
-      9'd265:  loc_word = {4'd4, 5'd19};
-      9'd266:  loc_word = {4'd0, 5'd16};
-      9'd267:  loc_word = {4'd2, 5'd16};
-      9'd268:  loc_word = {4'd3, 5'd18};
-      9'd269:  loc_word = {4'd15, 5'd18};
-      9'd270:  loc_word = {4'd11, 5'd17};
-      9'd271:  loc_word = {4'd13, 5'd18};
-      9'd272:  loc_word = {4'd10, 5'd17};
-      9'd273:  loc_word = {4'd8, 5'd18};
-      9'd274:  loc_word = {4'd1, 5'd18};
-      9'd275:  loc_word = {4'd13, 5'd19};
-      9'd276:  loc_word = {4'd3, 5'd19};
-      9'd277:  loc_word = {4'd6, 5'd20};
-      9'd278:  loc_word = {4'd10, 5'd18};
-      9'd279:  loc_word = {4'd4, 5'd20};
-      9'd280:  loc_word = {4'd7, 5'd18};
-      9'd281:  loc_word = {4'd15, 5'd19};
-      9'd282:  loc_word = {4'd0, 5'd17};
-      9'd283:  loc_word = {4'd1, 5'd19};
-      9'd284:  loc_word = {4'd12, 5'd18};
-      9'd285:  loc_word = {4'd9, 5'd18};
-      9'd286:  loc_word = {4'd15, 5'd20};
-      9'd287:  loc_word = {4'd7, 5'd19};
-      9'd288:  loc_word = {4'd11, 5'd18};
-      9'd289:  loc_word = {4'd0, 5'd18};
-      9'd290:  loc_word = {4'd7, 5'd20};
-      9'd291:  loc_word = {4'd1, 5'd20};
-      9'd292:  loc_word = {4'd2, 5'd17};
-      9'd293:  loc_word = {4'd11, 5'd19};
-      9'd294:  loc_word = {4'd2, 5'd18};
-      9'd295:  loc_word = {4'd0, 5'd19};
-      9'd296:  loc_word = {4'd5, 5'd20};
-      9'd297:  loc_word = {4'd2, 5'd19};
-      9'd298:  loc_word = {4'd12, 5'd19};
-      9'd299:  loc_word = {4'd8, 5'd19};
-      9'd300:  loc_word = {4'd9, 5'd21};
-      9'd301:  loc_word = {4'd9, 5'd19};
-      9'd302:  loc_word = {4'd2, 5'd20};
-      9'd303:  loc_word = {4'd13, 5'd21};
-      9'd304:  loc_word = {4'd3, 5'd21};
-      9'd305:  loc_word = {4'd10, 5'd21};
-      9'd306:  loc_word = {4'd8, 5'd21};
-      9'd307:  loc_word = {4'd13, 5'd20};
-      9'd308:  loc_word = {4'd6, 5'd21};
-      9'd309:  loc_word = {4'd14, 5'd20};
-      9'd310:  loc_word = {4'd0, 5'd20};
-      9'd311:  loc_word = {4'd12, 5'd21};
-      9'd312:  loc_word = {4'd10, 5'd20};
-      9'd313:  loc_word = {4'd5, 5'd21};
-      9'd314:  loc_word = {4'd2, 5'd21};
-      9'd315:  loc_word = {4'd7, 5'd21};
-      9'd316:  loc_word = {4'd8, 5'd20};
-      9'd317:  loc_word = {4'd12, 5'd20};
-      9'd318:  loc_word = {4'd1, 5'd21};
-      9'd319:  loc_word = {4'd0, 5'd21};
-      9'd320:  loc_word = {4'd3, 5'd20};
-      9'd321:  loc_word = {4'd14, 5'd21};
-      9'd322:  loc_word = {4'd11, 5'd20};
-      9'd323:  loc_word = {4'd10, 5'd19};
-      9'd324:  loc_word = {4'd4, 5'd21};
-      9'd325:  loc_word = {4'd11, 5'd21};
-      default: loc_word = 9'd0;
-    endcase
-  end
+  assign loc_word =
+      ({9{loc_addr == 9'd0}} & {4'd13, 5'd1})
+    | ({9{loc_addr == 9'd1}} & {4'd3, 5'd2})
+    | ({9{loc_addr == 9'd2}} & {4'd2, 5'd2})
+    | ({9{loc_addr == 9'd3}} & {4'd6, 5'd2})
+    | ({9{loc_addr == 9'd4}} & {4'd7, 5'd2})
+    | ({9{loc_addr == 9'd5}} & {4'd12, 5'd1})
+    | ({9{loc_addr == 9'd6}} & {4'd11, 5'd1})
+    | ({9{loc_addr == 9'd7}} & {4'd0, 5'd2})
+    | ({9{loc_addr == 9'd8}} & {4'd15, 5'd1})
+    | ({9{loc_addr == 9'd9}} & {4'd9, 5'd1})
+    | ({9{loc_addr == 9'd10}} & {4'd0, 5'd3})
+    | ({9{loc_addr == 9'd11}} & {4'd3, 5'd3})
+    | ({9{loc_addr == 9'd12}} & {4'd4, 5'd2})
+    | ({9{loc_addr == 9'd13}} & {4'd4, 5'd3})
+    | ({9{loc_addr == 9'd14}} & {4'd8, 5'd1})
+    | ({9{loc_addr == 9'd15}} & {4'd15, 5'd2})
+    | ({9{loc_addr == 9'd16}} & {4'd12, 5'd2})
+    | ({9{loc_addr == 9'd17}} & {4'd14, 5'd1})
+    | ({9{loc_addr == 9'd18}} & {4'd9, 5'd2})
+    | ({9{loc_addr == 9'd19}} & {4'd13, 5'd2})
+    | ({9{loc_addr == 9'd20}} & {4'd11, 5'd2})
+    | ({9{loc_addr == 9'd21}} & {4'd14, 5'd2})
+    | ({9{loc_addr == 9'd22}} & {4'd6, 5'd3})
+    | ({9{loc_addr == 9'd23}} & {4'd1, 5'd2})
+    | ({9{loc_addr == 9'd24}} & {4'd1, 5'd3})
+    | ({9{loc_addr == 9'd25}} & {4'd9, 5'd3})
+    | ({9{loc_addr == 9'd26}} & {4'd5, 5'd2})
+    | ({9{loc_addr == 9'd27}} & {4'd10, 5'd1})
+    | ({9{loc_addr == 9'd28}} & {4'd7, 5'd3})
+    | ({9{loc_addr == 9'd29}} & {4'd7, 5'd4})
+    | ({9{loc_addr == 9'd30}} & {4'd3, 5'd4})
+    | ({9{loc_addr == 9'd31}} & {4'd5, 5'd3})
+    | ({9{loc_addr == 9'd32}} & {4'd12, 5'd3})
+    | ({9{loc_addr == 9'd33}} & {4'd0, 5'd4})
+    | ({9{loc_addr == 9'd34}} & {4'd13, 5'd3})
+    | ({9{loc_addr == 9'd35}} & {4'd13, 5'd4})
+    | ({9{loc_addr == 9'd36}} & {4'd9, 5'd4})
+    | ({9{loc_addr == 9'd37}} & {4'd12, 5'd4})
+    | ({9{loc_addr == 9'd38}} & {4'd8, 5'd2})
+    | ({9{loc_addr == 9'd39}} & {4'd11, 5'd3})
+    | ({9{loc_addr == 9'd40}} & {4'd1, 5'd4})
+    | ({9{loc_addr == 9'd41}} & {4'd11, 5'd4})
+    | ({9{loc_addr == 9'd42}} & {4'd8, 5'd3})
+    | ({9{loc_addr == 9'd43}} & {4'd6, 5'd4})
+    | ({9{loc_addr == 9'd44}} & {4'd14, 5'd3})
+    | ({9{loc_addr == 9'd45}} & {4'd15, 5'd3})
+    | ({9{loc_addr == 9'd46}} & {4'd4, 5'd4})
+    | ({9{loc_addr == 9'd47}} & {4'd1, 5'd5})
+    | ({9{loc_addr == 9'd48}} & {4'd0, 5'd5})
+    | ({9{loc_addr == 9'd49}} & {4'd12, 5'd5})
+    | ({9{loc_addr == 9'd50}} & {4'd15, 5'd4})
+    | ({9{loc_addr == 9'd51}} & {4'd7, 5'd5})
+    | ({9{loc_addr == 9'd52}} & {4'd5, 5'd4})
+    | ({9{loc_addr == 9'd53}} & {4'd8, 5'd4})
+    | ({9{loc_addr == 9'd54}} & {4'd10, 5'd2})
+    | ({9{loc_addr == 9'd55}} & {4'd6, 5'd5})
+    | ({9{loc_addr == 9'd56}} & {4'd14, 5'd4})
+    | ({9{loc_addr == 9'd57}} & {4'd1, 5'd6})
+    | ({9{loc_addr == 9'd58}} & {4'd11, 5'd5})
+    | ({9{loc_addr == 9'd59}} & {4'd14, 5'd5})
+    | ({9{loc_addr == 9'd60}} & {4'd11, 5'd6})
+    | ({9{loc_addr == 9'd61}} & {4'd7, 5'd6})
+    | ({9{loc_addr == 9'd62}} & {4'd2, 5'd3})
+    | ({9{loc_addr == 9'd63}} & {4'd6, 5'd6})
+    | ({9{loc_addr == 9'd64}} & {4'd13, 5'd5})
+    | ({9{loc_addr == 9'd65}} & {4'd12, 5'd6})
+    | ({9{loc_addr == 9'd66}} & {4'd9, 5'd5})
+    | ({9{loc_addr == 9'd67}} & {4'd0, 5'd6})
+    | ({9{loc_addr == 9'd68}} & {4'd15, 5'd5})
+    | ({9{loc_addr == 9'd69}} & {4'd7, 5'd7})
+    | ({9{loc_addr == 9'd70}} & {4'd11, 5'd7})
+    | ({9{loc_addr == 9'd71}} & {4'd0, 5'd7})
+    | ({9{loc_addr == 9'd72}} & {4'd8, 5'd5})
+    | ({9{loc_addr == 9'd73}} & {4'd10, 5'd3})
+    | ({9{loc_addr == 9'd74}} & {4'd3, 5'd5})
+    | ({9{loc_addr == 9'd75}} & {4'd15, 5'd6})
+    | ({9{loc_addr == 9'd76}} & {4'd15, 5'd7})
+    | ({9{loc_addr == 9'd77}} & {4'd4, 5'd5})
+    | ({9{loc_addr == 9'd78}} & {4'd11, 5'd8})
+    | ({9{loc_addr == 9'd79}} & {4'd3, 5'd6})
+    | ({9{loc_addr == 9'd80}} & {4'd5, 5'd5})
+    | ({9{loc_addr == 9'd81}} & {4'd14, 5'd6})
+    | ({9{loc_addr == 9'd82}} & {4'd8, 5'd6})
+    | ({9{loc_addr == 9'd83}} & {4'd13, 5'd6})
+    | ({9{loc_addr == 9'd84}} & {4'd9, 5'd6})
+    | ({9{loc_addr == 9'd85}} & {4'd14, 5'd7})
+    | ({9{loc_addr == 9'd86}} & {4'd10, 5'd4})
+    | ({9{loc_addr == 9'd87}} & {4'd12, 5'd7})
+    | ({9{loc_addr == 9'd88}} & {4'd9, 5'd7})
+    | ({9{loc_addr == 9'd89}} & {4'd7, 5'd8})
+    | ({9{loc_addr == 9'd90}} & {4'd7, 5'd9})
+    | ({9{loc_addr == 9'd91}} & {4'd2, 5'd4})
+    | ({9{loc_addr == 9'd92}} & {4'd8, 5'd7})
+    | ({9{loc_addr == 9'd93}} & {4'd4, 5'd6})
+    | ({9{loc_addr == 9'd94}} & {4'd15, 5'd8})
+    | ({9{loc_addr == 9'd95}} & {4'd5, 5'd6})
+    | ({9{loc_addr == 9'd96}} & {4'd13, 5'd7})
+    | ({9{loc_addr == 9'd97}} & {4'd10, 5'd5})
+    | ({9{loc_addr == 9'd98}} & {4'd3, 5'd7})
+    | ({9{loc_addr == 9'd99}} & {4'd8, 5'd8})
+    | ({9{loc_addr == 9'd100}} & {4'd1, 5'd7})
+    | ({9{loc_addr == 9'd101}} & {4'd4, 5'd7})
+    | ({9{loc_addr == 9'd102}} & {4'd14, 5'd8})
+    | ({9{loc_addr == 9'd103}} & {4'd6, 5'd7})
+    | ({9{loc_addr == 9'd104}} & {4'd3, 5'd8})
+    | ({9{loc_addr == 9'd105}} & {4'd12, 5'd8})
+    | ({9{loc_addr == 9'd106}} & {4'd5, 5'd7})
+    | ({9{loc_addr == 9'd107}} & {4'd6, 5'd8})
+    | ({9{loc_addr == 9'd108}} & {4'd15, 5'd9})
+    | ({9{loc_addr == 9'd109}} & {4'd1, 5'd8})
+    | ({9{loc_addr == 9'd110}} & {4'd2, 5'd5})
+    | ({9{loc_addr == 9'd111}} & {4'd6, 5'd9})
+    | ({9{loc_addr == 9'd112}} & {4'd11, 5'd9})
+    | ({9{loc_addr == 9'd113}} & {4'd0, 5'd8})
+    | ({9{loc_addr == 9'd114}} & {4'd15, 5'd10})
+    | ({9{loc_addr == 9'd115}} & {4'd10, 5'd6})
+    | ({9{loc_addr == 9'd116}} & {4'd6, 5'd10})
+    | ({9{loc_addr == 9'd117}} & {4'd8, 5'd9})
+    | ({9{loc_addr == 9'd118}} & {4'd1, 5'd9})
+    | ({9{loc_addr == 9'd119}} & {4'd14, 5'd9})
+    | ({9{loc_addr == 9'd120}} & {4'd12, 5'd9})
+    | ({9{loc_addr == 9'd121}} & {4'd9, 5'd8})
+    | ({9{loc_addr == 9'd122}} & {4'd7, 5'd10})
+    | ({9{loc_addr == 9'd123}} & {4'd8, 5'd10})
+    | ({9{loc_addr == 9'd124}} & {4'd10, 5'd7})
+    | ({9{loc_addr == 9'd125}} & {4'd5, 5'd8})
+    | ({9{loc_addr == 9'd126}} & {4'd3, 5'd9})
+    | ({9{loc_addr == 9'd127}} & {4'd3, 5'd10})
+    | ({9{loc_addr == 9'd128}} & {4'd4, 5'd8})
+    | ({9{loc_addr == 9'd129}} & {4'd5, 5'd9})
+    | ({9{loc_addr == 9'd130}} & {4'd12, 5'd10})
+    | ({9{loc_addr == 9'd131}} & {4'd1, 5'd10})
+    | ({9{loc_addr == 9'd132}} & {4'd11, 5'd10})
+    | ({9{loc_addr == 9'd133}} & {4'd2, 5'd6})
+    | ({9{loc_addr == 9'd134}} & {4'd14, 5'd10})
+    | ({9{loc_addr == 9'd135}} & {4'd13, 5'd8})
+    | ({9{loc_addr == 9'd136}} & {4'd9, 5'd9})
+    | ({9{loc_addr == 9'd137}} & {4'd0, 5'd9})
+    | ({9{loc_addr == 9'd138}} & {4'd0, 5'd10})
+    | ({9{loc_addr == 9'd139}} & {4'd14, 5'd11})
+    | ({9{loc_addr == 9'd140}} & {4'd9, 5'd10})
+    | ({9{loc_addr == 9'd141}} & {4'd5, 5'd10})
+    | ({9{loc_addr == 9'd142}} & {4'd6, 5'd11})
+    | ({9{loc_addr == 9'd143}} & {4'd10, 5'd8})
+    | ({9{loc_addr == 9'd144}} & {4'd10, 5'd9})
+    | ({9{loc_addr == 9'd145}} & {4'd4, 5'd9})
+    | ({9{loc_addr == 9'd146}} & {4'd13, 5'd9})
+    | ({9{loc_addr == 9'd147}} & {4'd4, 5'd10})
+    | ({9{loc_addr == 9'd148}} & {4'd9, 5'd11})
+    | ({9{loc_addr == 9'd149}} & {4'd0, 5'd11})
+    | ({9{loc_addr == 9'd150}} & {4'd13, 5'd10})
+    | ({9{loc_addr == 9'd151}} & {4'd8, 5'd11})
+    | ({9{loc_addr == 9'd152}} & {4'd11, 5'd11})
+    | ({9{loc_addr == 9'd153}} & {4'd5, 5'd11})
+    | ({9{loc_addr == 9'd154}} & {4'd15, 5'd11})
+    | ({9{loc_addr == 9'd155}} & {4'd6, 5'd12})
+    | ({9{loc_addr == 9'd156}} & {4'd6, 5'd13})
+    | ({9{loc_addr == 9'd157}} & {4'd9, 5'd12})
+    | ({9{loc_addr == 9'd158}} & {4'd3, 5'd11})
+    | ({9{loc_addr == 9'd159}} & {4'd1, 5'd11})
+    | ({9{loc_addr == 9'd160}} & {4'd14, 5'd12})
+    | ({9{loc_addr == 9'd161}} & {4'd15, 5'd12})
+    | ({9{loc_addr == 9'd162}} & {4'd13, 5'd11})
+    | ({9{loc_addr == 9'd163}} & {4'd2, 5'd7})
+    | ({9{loc_addr == 9'd164}} & {4'd6, 5'd14})
+    | ({9{loc_addr == 9'd165}} & {4'd14, 5'd13})
+    | ({9{loc_addr == 9'd166}} & {4'd3, 5'd12})
+    | ({9{loc_addr == 9'd167}} & {4'd6, 5'd15})
+    | ({9{loc_addr == 9'd168}} & {4'd2, 5'd8})
+    | ({9{loc_addr == 9'd169}} & {4'd12, 5'd11})
+    | ({9{loc_addr == 9'd170}} & {4'd13, 5'd12})
+    | ({9{loc_addr == 9'd171}} & {4'd13, 5'd13})
+    | ({9{loc_addr == 9'd172}} & {4'd1, 5'd12})
+    | ({9{loc_addr == 9'd173}} & {4'd11, 5'd12})
+    | ({9{loc_addr == 9'd174}} & {4'd11, 5'd13})
+    | ({9{loc_addr == 9'd175}} & {4'd2, 5'd9})
+    | ({9{loc_addr == 9'd176}} & {4'd12, 5'd12})
+    | ({9{loc_addr == 9'd177}} & {4'd5, 5'd12})
+    | ({9{loc_addr == 9'd178}} & {4'd14, 5'd14})
+    | ({9{loc_addr == 9'd179}} & {4'd0, 5'd12})
+    | ({9{loc_addr == 9'd180}} & {4'd2, 5'd10})
+    | ({9{loc_addr == 9'd181}} & {4'd11, 5'd14})
+    | ({9{loc_addr == 9'd182}} & {4'd1, 5'd13})
+    | ({9{loc_addr == 9'd183}} & {4'd0, 5'd13})
+    | ({9{loc_addr == 9'd184}} & {4'd6, 5'd16})
+    | ({9{loc_addr == 9'd185}} & {4'd2, 5'd11})
+    | ({9{loc_addr == 9'd186}} & {4'd7, 5'd11})
+    | ({9{loc_addr == 9'd187}} & {4'd4, 5'd11})
+    | ({9{loc_addr == 9'd188}} & {4'd8, 5'd12})
+    | ({9{loc_addr == 9'd189}} & {4'd6, 5'd17})
+    | ({9{loc_addr == 9'd190}} & {4'd4, 5'd12})
+    | ({9{loc_addr == 9'd191}} & {4'd7, 5'd12})
+    | ({9{loc_addr == 9'd192}} & {4'd13, 5'd14})
+    | ({9{loc_addr == 9'd193}} & {4'd9, 5'd13})
+    | ({9{loc_addr == 9'd194}} & {4'd5, 5'd13})
+    | ({9{loc_addr == 9'd195}} & {4'd14, 5'd15})
+    | ({9{loc_addr == 9'd196}} & {4'd4, 5'd13})
+    | ({9{loc_addr == 9'd197}} & {4'd15, 5'd13})
+    | ({9{loc_addr == 9'd198}} & {4'd7, 5'd13})
+    | ({9{loc_addr == 9'd199}} & {4'd1, 5'd14})
+    | ({9{loc_addr == 9'd200}} & {4'd2, 5'd12})
+    | ({9{loc_addr == 9'd201}} & {4'd6, 5'd18})
+    | ({9{loc_addr == 9'd202}} & {4'd5, 5'd14})
+    | ({9{loc_addr == 9'd203}} & {4'd14, 5'd16})
+    | ({9{loc_addr == 9'd204}} & {4'd11, 5'd15})
+    | ({9{loc_addr == 9'd205}} & {4'd3, 5'd13})
+    | ({9{loc_addr == 9'd206}} & {4'd8, 5'd13})
+    | ({9{loc_addr == 9'd207}} & {4'd4, 5'd14})
+    | ({9{loc_addr == 9'd208}} & {4'd10, 5'd10})
+    | ({9{loc_addr == 9'd209}} & {4'd7, 5'd14})
+    | ({9{loc_addr == 9'd210}} & {4'd5, 5'd15})
+    | ({9{loc_addr == 9'd211}} & {4'd12, 5'd13})
+    | ({9{loc_addr == 9'd212}} & {4'd10, 5'd11})
+    | ({9{loc_addr == 9'd213}} & {4'd15, 5'd14})
+    | ({9{loc_addr == 9'd214}} & {4'd9, 5'd14})
+    | ({9{loc_addr == 9'd215}} & {4'd11, 5'd16})
+    | ({9{loc_addr == 9'd216}} & {4'd13, 5'd15})
+    | ({9{loc_addr == 9'd217}} & {4'd8, 5'd14})
+    | ({9{loc_addr == 9'd218}} & {4'd9, 5'd15})
+    | ({9{loc_addr == 9'd219}} & {4'd7, 5'd15})
+    | ({9{loc_addr == 9'd220}} & {4'd12, 5'd14})
+    | ({9{loc_addr == 9'd221}} & {4'd15, 5'd15})
+    | ({9{loc_addr == 9'd222}} & {4'd15, 5'd16})
+    | ({9{loc_addr == 9'd223}} & {4'd10, 5'd12})
+    | ({9{loc_addr == 9'd224}} & {4'd8, 5'd15})
+    | ({9{loc_addr == 9'd225}} & {4'd3, 5'd14})
+    | ({9{loc_addr == 9'd226}} & {4'd0, 5'd14})
+    | ({9{loc_addr == 9'd227}} & {4'd4, 5'd15})
+    | ({9{loc_addr == 9'd228}} & {4'd10, 5'd13})
+    | ({9{loc_addr == 9'd229}} & {4'd12, 5'd15})
+    | ({9{loc_addr == 9'd230}} & {4'd6, 5'd19})
+    | ({9{loc_addr == 9'd231}} & {4'd1, 5'd15})
+    | ({9{loc_addr == 9'd232}} & {4'd5, 5'd16})
+    | ({9{loc_addr == 9'd233}} & {4'd9, 5'd16})
+    | ({9{loc_addr == 9'd234}} & {4'd8, 5'd16})
+    | ({9{loc_addr == 9'd235}} & {4'd10, 5'd14})
+    | ({9{loc_addr == 9'd236}} & {4'd5, 5'd17})
+    | ({9{loc_addr == 9'd237}} & {4'd3, 5'd15})
+    | ({9{loc_addr == 9'd238}} & {4'd0, 5'd15})
+    | ({9{loc_addr == 9'd239}} & {4'd2, 5'd13})
+    | ({9{loc_addr == 9'd240}} & {4'd14, 5'd17})
+    | ({9{loc_addr == 9'd241}} & {4'd14, 5'd18})
+    | ({9{loc_addr == 9'd242}} & {4'd4, 5'd16})
+    | ({9{loc_addr == 9'd243}} & {4'd7, 5'd16})
+    | ({9{loc_addr == 9'd244}} & {4'd2, 5'd14})
+    | ({9{loc_addr == 9'd245}} & {4'd12, 5'd16})
+    | ({9{loc_addr == 9'd246}} & {4'd4, 5'd17})
+    | ({9{loc_addr == 9'd247}} & {4'd7, 5'd17})
+    | ({9{loc_addr == 9'd248}} & {4'd5, 5'd18})
+    | ({9{loc_addr == 9'd249}} & {4'd4, 5'd18})
+    | ({9{loc_addr == 9'd250}} & {4'd15, 5'd17})
+    | ({9{loc_addr == 9'd251}} & {4'd2, 5'd15})
+    | ({9{loc_addr == 9'd252}} & {4'd9, 5'd17})
+    | ({9{loc_addr == 9'd253}} & {4'd13, 5'd16})
+    | ({9{loc_addr == 9'd254}} & {4'd3, 5'd16})
+    | ({9{loc_addr == 9'd255}} & {4'd1, 5'd16})
+    | ({9{loc_addr == 9'd256}} & {4'd13, 5'd17})
+    | ({9{loc_addr == 9'd257}} & {4'd14, 5'd19})
+    | ({9{loc_addr == 9'd258}} & {4'd10, 5'd15})
+    | ({9{loc_addr == 9'd259}} & {4'd5, 5'd19})
+    | ({9{loc_addr == 9'd260}} & {4'd1, 5'd17})
+    | ({9{loc_addr == 9'd261}} & {4'd10, 5'd16})
+    | ({9{loc_addr == 9'd262}} & {4'd8, 5'd17})
+    | ({9{loc_addr == 9'd263}} & {4'd3, 5'd17})
+    | ({9{loc_addr == 9'd264}} & {4'd12, 5'd17})
+    | ({9{loc_addr == 9'd265}} & {4'd4, 5'd19})
+    | ({9{loc_addr == 9'd266}} & {4'd0, 5'd16})
+    | ({9{loc_addr == 9'd267}} & {4'd2, 5'd16})
+    | ({9{loc_addr == 9'd268}} & {4'd3, 5'd18})
+    | ({9{loc_addr == 9'd269}} & {4'd15, 5'd18})
+    | ({9{loc_addr == 9'd270}} & {4'd11, 5'd17})
+    | ({9{loc_addr == 9'd271}} & {4'd13, 5'd18})
+    | ({9{loc_addr == 9'd272}} & {4'd10, 5'd17})
+    | ({9{loc_addr == 9'd273}} & {4'd8, 5'd18})
+    | ({9{loc_addr == 9'd274}} & {4'd1, 5'd18})
+    | ({9{loc_addr == 9'd275}} & {4'd13, 5'd19})
+    | ({9{loc_addr == 9'd276}} & {4'd3, 5'd19})
+    | ({9{loc_addr == 9'd277}} & {4'd6, 5'd20})
+    | ({9{loc_addr == 9'd278}} & {4'd10, 5'd18})
+    | ({9{loc_addr == 9'd279}} & {4'd4, 5'd20})
+    | ({9{loc_addr == 9'd280}} & {4'd7, 5'd18})
+    | ({9{loc_addr == 9'd281}} & {4'd15, 5'd19})
+    | ({9{loc_addr == 9'd282}} & {4'd0, 5'd17})
+    | ({9{loc_addr == 9'd283}} & {4'd1, 5'd19})
+    | ({9{loc_addr == 9'd284}} & {4'd12, 5'd18})
+    | ({9{loc_addr == 9'd285}} & {4'd9, 5'd18})
+    | ({9{loc_addr == 9'd286}} & {4'd15, 5'd20})
+    | ({9{loc_addr == 9'd287}} & {4'd7, 5'd19})
+    | ({9{loc_addr == 9'd288}} & {4'd11, 5'd18})
+    | ({9{loc_addr == 9'd289}} & {4'd0, 5'd18})
+    | ({9{loc_addr == 9'd290}} & {4'd7, 5'd20})
+    | ({9{loc_addr == 9'd291}} & {4'd1, 5'd20})
+    | ({9{loc_addr == 9'd292}} & {4'd2, 5'd17})
+    | ({9{loc_addr == 9'd293}} & {4'd11, 5'd19})
+    | ({9{loc_addr == 9'd294}} & {4'd2, 5'd18})
+    | ({9{loc_addr == 9'd295}} & {4'd0, 5'd19})
+    | ({9{loc_addr == 9'd296}} & {4'd5, 5'd20})
+    | ({9{loc_addr == 9'd297}} & {4'd2, 5'd19})
+    | ({9{loc_addr == 9'd298}} & {4'd12, 5'd19})
+    | ({9{loc_addr == 9'd299}} & {4'd8, 5'd19})
+    | ({9{loc_addr == 9'd300}} & {4'd9, 5'd21})
+    | ({9{loc_addr == 9'd301}} & {4'd9, 5'd19})
+    | ({9{loc_addr == 9'd302}} & {4'd2, 5'd20})
+    | ({9{loc_addr == 9'd303}} & {4'd13, 5'd21})
+    | ({9{loc_addr == 9'd304}} & {4'd3, 5'd21})
+    | ({9{loc_addr == 9'd305}} & {4'd10, 5'd21})
+    | ({9{loc_addr == 9'd306}} & {4'd8, 5'd21})
+    | ({9{loc_addr == 9'd307}} & {4'd13, 5'd20})
+    | ({9{loc_addr == 9'd308}} & {4'd6, 5'd21})
+    | ({9{loc_addr == 9'd309}} & {4'd14, 5'd20})
+    | ({9{loc_addr == 9'd310}} & {4'd0, 5'd20})
+    | ({9{loc_addr == 9'd311}} & {4'd12, 5'd21})
+    | ({9{loc_addr == 9'd312}} & {4'd10, 5'd20})
+    | ({9{loc_addr == 9'd313}} & {4'd5, 5'd21})
+    | ({9{loc_addr == 9'd314}} & {4'd2, 5'd21})
+    | ({9{loc_addr == 9'd315}} & {4'd7, 5'd21})
+    | ({9{loc_addr == 9'd316}} & {4'd8, 5'd20})
+    | ({9{loc_addr == 9'd317}} & {4'd12, 5'd20})
+    | ({9{loc_addr == 9'd318}} & {4'd1, 5'd21})
+    | ({9{loc_addr == 9'd319}} & {4'd0, 5'd21})
+    | ({9{loc_addr == 9'd320}} & {4'd3, 5'd20})
+    | ({9{loc_addr == 9'd321}} & {4'd14, 5'd21})
+    | ({9{loc_addr == 9'd322}} & {4'd11, 5'd20})
+    | ({9{loc_addr == 9'd323}} & {4'd10, 5'd19})
+    | ({9{loc_addr == 9'd324}} & {4'd4, 5'd21})
+    | ({9{loc_addr == 9'd325}} & {4'd11, 5'd21});
 
-  always @(*) begin
-    case (b_row)
-      5'd0:    b_word = {4'd9, 5'd21};
-      5'd1:    b_word = {4'd9, 5'd19};
-      5'd2:    b_word = {4'd2, 5'd20};
-      5'd3:    b_word = {4'd13, 5'd21};
-      5'd4:    b_word = {4'd3, 5'd21};
-      5'd5:    b_word = {4'd10, 5'd21};
-      5'd6:    b_word = {4'd8, 5'd21};
-      5'd7:    b_word = {4'd13, 5'd20};
-      5'd8:    b_word = {4'd6, 5'd21};
-      5'd9:    b_word = {4'd14, 5'd20};
-      5'd10:   b_word = {4'd0, 5'd20};
-      5'd11:   b_word = {4'd12, 5'd21};
-      5'd12:   b_word = {4'd10, 5'd20};
-      5'd13:   b_word = {4'd5, 5'd21};
-      5'd14:   b_word = {4'd2, 5'd21};
-      5'd15:   b_word = {4'd7, 5'd21};
-      5'd16:   b_word = {4'd8, 5'd20};
-      5'd17:   b_word = {4'd12, 5'd20};
-      5'd18:   b_word = {4'd1, 5'd21};
-      5'd19:   b_word = {4'd0, 5'd21};
-      5'd20:   b_word = {4'd3, 5'd20};
-      5'd21:   b_word = {4'd14, 5'd21};
-      5'd22:   b_word = {4'd11, 5'd20};
-      5'd23:   b_word = {4'd10, 5'd19};
-      default: b_word = 9'd0;
-    endcase
-  end
+  assign b_word =
+      ({9{b_row == 5'd0}} & {4'd9, 5'd21})
+    | ({9{b_row == 5'd1}} & {4'd9, 5'd19})
+    | ({9{b_row == 5'd2}} & {4'd2, 5'd20})
+    | ({9{b_row == 5'd3}} & {4'd13, 5'd21})
+    | ({9{b_row == 5'd4}} & {4'd3, 5'd21})
+    | ({9{b_row == 5'd5}} & {4'd10, 5'd21})
+    | ({9{b_row == 5'd6}} & {4'd8, 5'd21})
+    | ({9{b_row == 5'd7}} & {4'd13, 5'd20})
+    | ({9{b_row == 5'd8}} & {4'd6, 5'd21})
+    | ({9{b_row == 5'd9}} & {4'd14, 5'd20})
+    | ({9{b_row == 5'd10}} & {4'd0, 5'd20})
+    | ({9{b_row == 5'd11}} & {4'd12, 5'd21})
+    | ({9{b_row == 5'd12}} & {4'd10, 5'd20})
+    | ({9{b_row == 5'd13}} & {4'd5, 5'd21})
+    | ({9{b_row == 5'd14}} & {4'd2, 5'd21})
+    | ({9{b_row == 5'd15}} & {4'd7, 5'd21})
+    | ({9{b_row == 5'd16}} & {4'd8, 5'd20})
+    | ({9{b_row == 5'd17}} & {4'd12, 5'd20})
+    | ({9{b_row == 5'd18}} & {4'd1, 5'd21})
+    | ({9{b_row == 5'd19}} & {4'd0, 5'd21})
+    | ({9{b_row == 5'd20}} & {4'd3, 5'd20})
+    | ({9{b_row == 5'd21}} & {4'd14, 5'd21})
+    | ({9{b_row == 5'd22}} & {4'd11, 5'd20})
+    | ({9{b_row == 5'd23}} & {4'd10, 5'd19});
 
-  always @(*) begin
-    loc_valid = loc_addr <= 9'd325;
-  end
+  assign loc_valid = loc_addr <= 9'd325;
 
 endmodule

@@ -169,13 +169,15 @@ def prod_word(plan, row, number):
     return word
 
 
-def case_lines(select, select_w, signal, width, entries, default):
-    lines = ["  always @(*) begin", f"    case ({select})"]
-    for key, value in entries:
-        label = f"{select_w}'d{key}:"
-        lines.append(f"      {label:<9}{signal} = {value};")
-    lines.append(f"      {'default:':<9}{signal} = {default};")
-    lines += ["    endcase", "  end"]
+def table_lines(select, select_w, signal, width, entries):
+    """A constant table as an AND-OR of decoded rows. Yosys turns a case
+    statement or an indexed constant into a ROM, which the flow refuses
+    above its memory limit, so the table is written as plain logic."""
+    lines = [f"  assign {signal} ="]
+    for number, (key, value) in enumerate(entries):
+        lead = "      " if number == 0 else "    | "
+        end = ";" if number == len(entries) - 1 else ""
+        lines.append(f"{lead}({{{width}{{{select} == {select_w}'d{key}}}}} & {value}){end}")
     return lines
 
 
@@ -194,11 +196,11 @@ def verilog(table):
         "// loc_word and b_word are {lane, entry} of a readback address and of b_i",
         "module sbd_corr_schedule (",
     ]
-    ports = [("input  wire", INDEX_W, "gram_cycle"), ("output reg ", gram_w, "gram_word"),
+    ports = [("input  wire", INDEX_W, "gram_cycle"), ("output wire", gram_w, "gram_word"),
              ("input  wire", INDEX_W, "prod_row"), ("input  wire", 1, "prod_round"),
-             ("output reg ", prod_w, "prod_word"), ("input  wire", ADDR_W, "loc_addr"),
-             ("output reg ", loc_w, "loc_word"), ("output reg ", 1, "loc_valid"),
-             ("input  wire", INDEX_W, "b_row"), ("output reg ", loc_w, "b_word")]
+             ("output wire", prod_w, "prod_word"), ("input  wire", ADDR_W, "loc_addr"),
+             ("output wire", loc_w, "loc_word"), ("output wire", 1, "loc_valid"),
+             ("input  wire", INDEX_W, "b_row"), ("output wire", loc_w, "b_word")]
     for number, (kind, width, name) in enumerate(ports):
         span = f"[{width - 1:>3}:0]" if width > 1 else " " * 7
         comma = "," if number < len(ports) - 1 else ""
@@ -207,26 +209,24 @@ def verilog(table):
         ");",
         "",
     ]
-    lines += case_lines("gram_cycle", INDEX_W, "gram_word", gram_w,
-                        [(c, f"{gram_w}'h{gram_word(table, c):0{hexd(gram_w)}x}")
-                         for c in range(CYCLES)], f"{gram_w}'h0")
+    lines += table_lines("gram_cycle", INDEX_W, "gram_word", gram_w,
+                         [(c, f"{gram_w}'h{gram_word(table, c):0{hexd(gram_w)}x}")
+                          for c in range(CYCLES)])
     lines.append("")
     lines += [f"  wire [{INDEX_W}:0] prod_select = {{prod_row, prod_round}};", ""]
-    lines += case_lines("prod_select", INDEX_W + 1, "prod_word", prod_w,
-                        [(2 * r + n, f"{prod_w}'h{prod_word(plan, r, n):0{hexd(prod_w)}x}")
-                         for r in range(COLUMNS) for n in range(ROUNDS)], f"{prod_w}'h0")
+    lines += table_lines("prod_select", INDEX_W + 1, "prod_word", prod_w,
+                         [(2 * r + n, f"{prod_w}'h{prod_word(plan, r, n):0{hexd(prod_w)}x}")
+                          for r in range(COLUMNS) for n in range(ROUNDS)])
     lines.append("")
-    lines += case_lines("loc_addr", ADDR_W, "loc_word", loc_w,
-                        [(a, f"{{{LANE_W}'d{where[a][0]}, {INDEX_W}'d{where[a][1]}}}")
-                         for a in sorted(where)], f"{loc_w}'d0")
+    lines += table_lines("loc_addr", ADDR_W, "loc_word", loc_w,
+                         [(a, f"{{{LANE_W}'d{where[a][0]}, {INDEX_W}'d{where[a][1]}}}")
+                          for a in sorted(where)])
     lines.append("")
-    lines += case_lines("b_row", INDEX_W, "b_word", loc_w,
-                        [(r, f"{{{LANE_W}'d{where[ADDR_B + r][0]}, {INDEX_W}'d{where[ADDR_B + r][1]}}}")
-                         for r in range(COLUMNS)], f"{loc_w}'d0")
+    lines += table_lines("b_row", INDEX_W, "b_word", loc_w,
+                         [(r, f"{{{LANE_W}'d{where[ADDR_B + r][0]}, {INDEX_W}'d{where[ADDR_B + r][1]}}}")
+                          for r in range(COLUMNS)])
     lines.append("")
-    lines += ["  always @(*) begin",
-              f"    loc_valid = loc_addr <= {ADDR_W}'d{ADDR_EZ};",
-              "  end", "", "endmodule", ""]
+    lines += [f"  assign loc_valid = loc_addr <= {ADDR_W}'d{ADDR_EZ};", "", "endmodule", ""]
     return "\n".join(lines)
 
 
