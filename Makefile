@@ -7,7 +7,7 @@ RTL_MACRO_F := rtl/sbd_asap7.f
 MACRO_MODELS = $(wildcard dv/macros/*.v)
 RTL_SOURCES  = $(filter %.v,$(shell cat $(RTL_F)))
 
-.PHONY: all lint elab test synth mutants clean
+.PHONY: all lint elab test synth pnr pnr-unit mutants clean
 
 all: lint elab test
 
@@ -32,18 +32,41 @@ SYN_LIBS     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 SYN_CELLS    = AO_RVT_{c}_nldm_211120.lib.gz INVBUF_RVT_{c}_nldm_220122.lib.gz \
                OA_RVT_{c}_nldm_211120.lib.gz SEQ_RVT_{c}_nldm_220123.lib SIMPLE_RVT_{c}_nldm_211120.lib.gz
-SYN_WC_LIBS  = $(addprefix $(SYN_LIBS)/asap7sc7p5t_,$(subst {c},SS,$(SYN_CELLS))) $(wildcard $(SYN_LIBS)/fakeregfile_*.lib)
-SYN_BC_LIBS  = $(addprefix $(SYN_LIBS)/asap7sc7p5t_,$(subst {c},FF,$(SYN_CELLS))) $(wildcard $(SYN_LIBS)/fakeregfile_*.lib)
+SYN_MACROS  := $(shell sed -n 's/^export SBD_MACROS *= *//p' syn/config.mk)
+SYN_WC_LIBS  = $(addprefix $(SYN_LIBS)/asap7sc7p5t_,$(subst {c},SS,$(SYN_CELLS))) $(SYN_MACROS:%=$(SYN_LIBS)/%.lib)
+SYN_BC_LIBS  = $(addprefix $(SYN_LIBS)/asap7sc7p5t_,$(subst {c},FF,$(SYN_CELLS))) $(SYN_MACROS:%=$(SYN_LIBS)/%.lib)
+ORFS_ARGS    = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SBD_ROOT=$(CURDIR) \
+               SBD_SOURCES="$(addprefix $(CURDIR)/,$(RTL_SOURCES))"
 
 synth:
 	mkdir -p $(SYN_DIR)
-	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SBD_ROOT=$(CURDIR) SBD_TOP=$(SYN_TOP) \
-	  SBD_SOURCES="$(addprefix $(CURDIR)/,$(RTL_SOURCES))" synth
+	$(MAKE) -C $(SYN_DIR) $(ORFS_ARGS) SBD_TOP=$(SYN_TOP) SBD_STAGE=synth synth
 	set -o pipefail; SBD_TOP=$(SYN_TOP) SBD_NETLIST=$(SYN_RESULTS)/1_2_yosys.v \
-	  SBD_SDC=$(CURDIR)/syn/constraint.sdc SBD_WC_LIBS="$(SYN_WC_LIBS)" SBD_BC_LIBS="$(SYN_BC_LIBS)" \
+	  SBD_SDC=$(CURDIR)/syn/constraint.sdc SBD_STAGE=synth SBD_WC_LIBS="$(SYN_WC_LIBS)" SBD_BC_LIBS="$(SYN_BC_LIBS)" \
 	  sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/sta.txt
 	grep -q "^worst slack max" $(SYN_DIR)/sta.txt
+
+# Layout, one unit after the other. A unit is a top module and its parameter
+# overrides; every unit stays below about 40,000 cells.
+PNR_UNIT.cordic = sbd_cordic
+PNR_ALL         = cordic
+PNR_UNITS      ?= $(PNR_ALL)
+PNR_DIR         = $(BUILD)/pnr
+
+# A failing unit does not stop the others; its exit status goes to
+# flow.status, which the summary checks together with the reports.
+pnr:
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || exit 1; done
+	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-unit:
+	test -n "$(PNR_UNIT.$(UNIT))" || { echo "unknown layout unit $(UNIT)"; exit 1; }
+	mkdir -p $(PNR_DIR)/$(UNIT)
+	echo $(PNR_UNIT.$(UNIT)) > $(PNR_DIR)/$(UNIT)/unit.txt
+	rm -f $(PNR_DIR)/$(UNIT)/flow.status
+	$(MAKE) -C $(PNR_DIR)/$(UNIT) $(ORFS_ARGS) SBD_STAGE=layout SBD_TOP=$(word 1,$(PNR_UNIT.$(UNIT))) \
+	  SBD_PARAMS="$(wordlist 2,100,$(PNR_UNIT.$(UNIT)))" finish > $(PNR_DIR)/$(UNIT)/flow.txt 2>&1; \
+	  echo $$? > $(PNR_DIR)/$(UNIT)/flow.status
 
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
