@@ -7,7 +7,7 @@ RTL_MACRO_F := rtl/sbd_asap7.f
 MACRO_MODELS = $(wildcard dv/macros/*.v)
 RTL_SOURCES  = $(filter %.v,$(shell cat $(RTL_F)))
 
-.PHONY: all lint elab test synth pnr pnr-unit mutants clean
+.PHONY: all lint elab test synth pnr pnr-unit gates mutants clean
 
 all: lint elab test
 
@@ -47,9 +47,29 @@ synth:
 	grep -q "^worst slack max" $(SYN_DIR)/sta.txt
 
 # Layout, one unit after the other. A unit is a top module and its parameter
-# overrides; every unit stays below about 40,000 cells.
-PNR_UNIT.cordic = sbd_cordic
-PNR_ALL         = cordic
+# overrides, and each stays below about 40,000 cells. The actuator lane, the
+# CFR search and the cancellation have no size parameters and synthesize to
+# 56,000 to 420,000 cells, so they are covered by their sub-units only.
+PNR_UNIT.cordic          = sbd_cordic
+PNR_UNIT.sequencer       = sbd_sequencer
+PNR_UNIT.solver_ctrl     = sbd_solver_ctrl
+PNR_UNIT.solver_mac      = sbd_solver_mac
+PNR_UNIT.corr_lane       = sbd_corr_lane
+PNR_UNIT.rsqrt           = sbd_rsqrt
+PNR_UNIT.engine_regs     = sbd_engine_regs
+PNR_UNIT.regs            = sbd_regs
+PNR_UNIT.corr_sums       = sbd_corr_sums
+PNR_UNIT.corr_tree       = sbd_corr_tree
+PNR_UNIT.corr_readback   = sbd_corr_readback
+PNR_UNIT.solver_load     = sbd_solver_load
+PNR_UNIT.solver_vec      = sbd_solver_vec
+PNR_UNIT.solver_update   = sbd_solver_update
+PNR_UNIT.cfr_gen         = sbd_cfr_gen
+PNR_UNIT.coef_store      = sbd_coef_store
+PNR_UNIT.corr_schedule   = sbd_corr_schedule
+PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane rsqrt engine_regs regs \
+          corr_sums corr_tree corr_readback solver_load solver_vec solver_update cfr_gen \
+          coef_store corr_schedule
 PNR_UNITS      ?= $(PNR_ALL)
 PNR_DIR         = $(BUILD)/pnr
 
@@ -67,6 +87,22 @@ pnr-unit:
 	$(MAKE) -C $(PNR_DIR)/$(UNIT) $(ORFS_ARGS) SBD_STAGE=layout SBD_TOP=$(word 1,$(PNR_UNIT.$(UNIT))) \
 	  SBD_PARAMS="$(wordlist 2,100,$(PNR_UNIT.$(UNIT)))" finish > $(PNR_DIR)/$(UNIT)/flow.txt 2>&1; \
 	  echo $$? > $(PNR_DIR)/$(UNIT)/flow.status
+
+# Gate level, outside CI: the sequencer's routed netlist must leave reset
+# with every control output known. It needs `make pnr PNR_UNITS=sequencer`.
+GATES_UNIT    = sequencer
+GATES_TOP     = $(word 1,$(PNR_UNIT.$(GATES_UNIT)))
+GATES_NETLIST = $(PNR_DIR)/$(GATES_UNIT)/results/asap7/$(GATES_TOP)/base/6_final.v
+GATES_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gates:
+	test -f $(GATES_NETLIST) || { echo "no netlist $(GATES_NETLIST)"; exit 1; }
+	mkdir -p $(BUILD)/gates
+	iverilog -g2005 -I rtl -s tb_gates_$(GATES_UNIT) -o $(BUILD)/gates/$(GATES_UNIT).vvp \
+	  dv/gates/tb_gates_$(GATES_UNIT).v $(GATES_NETLIST) $(GATES_CELLS)
+	set -o pipefail; vvp -n $(BUILD)/gates/$(GATES_UNIT).vvp | tee $(BUILD)/gates/$(GATES_UNIT).txt
+	grep -q "^PASS" $(BUILD)/gates/$(GATES_UNIT).txt
 
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
