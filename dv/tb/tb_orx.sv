@@ -30,8 +30,10 @@ module tb_orx #(
   int          delay;
   real         frac, gain_db, phase_deg, dc_i, dc_q, noise_dbfs;
   int unsigned seed;
+  real         burst_db;
+  longint      burst_start, burst_cycles;
   real         fir         [TAPS];
-  real         gain_re, gain_im, sigma;
+  real         gain_re, gain_im, sigma, burst_gain;
 
   real         hist_i      [HISTORY];
   real         hist_q      [HISTORY];
@@ -40,6 +42,7 @@ module tb_orx #(
   real         cur_q       [3];
   logic        cur_valid;
   logic [31:0] rng;
+  longint      cycle;
 
   // Settings, plusargs over parameters
   initial begin
@@ -53,6 +56,9 @@ module tb_orx #(
     dc_q = DC_Q;
     noise_dbfs = NOISE_DBFS;
     seed = SEED;
+    burst_db = 0.0;
+    burst_start = 0;
+    burst_cycles = 0;
     void'($value$plusargs("orx_delay=%d", delay));
     void'($value$plusargs("orx_frac=%f", frac));
     void'($value$plusargs("orx_gain_db=%f", gain_db));
@@ -61,6 +67,9 @@ module tb_orx #(
     void'($value$plusargs("orx_dc_q=%f", dc_q));
     void'($value$plusargs("orx_noise_dbfs=%f", noise_dbfs));
     void'($value$plusargs("orx_seed=%d", seed));
+    void'($value$plusargs("orx_burst_db=%f", burst_db));
+    void'($value$plusargs("orx_burst_start=%d", burst_start));
+    void'($value$plusargs("orx_burst_cycles=%d", burst_cycles));
     if (delay < CENTRE || delay > MAX_DELAY) $fatal(1, "tb_orx: delay %0d out of range", delay);
     if (frac < 0.0 || frac >= 1.0) $fatal(1, "tb_orx: fraction %f out of range", frac);
     if (seed == 0) $fatal(1, "tb_orx: seed must be non-zero");
@@ -79,6 +88,7 @@ module tb_orx #(
     gain_re = $pow(10.0, gain_db / 20.0) * $cos(phase_deg * PI / 180.0);
     gain_im = $pow(10.0, gain_db / 20.0) * $sin(phase_deg * PI / 180.0);
     sigma = $sqrt($pow(10.0, noise_dbfs / 10.0) / 2.0);
+    burst_gain = $pow(10.0, burst_db / 20.0);
   end
 
   // Selected chain, cur[0] the latest sample
@@ -131,12 +141,19 @@ module tb_orx #(
         hist_valid[j] <= 1'b0;
       end
       rng <= seed;
+      cycle <= 0;
       tdata <= '0;
       tvalid <= 1'b0;
     end else begin
       logic [31:0] state;
       logic        all_valid;
+      real         scale;
       state = rng;
+
+      // Extra gain ahead of the ADC inside the burst window, to drive it into clipping
+      scale = ADC_SCALE;
+      if (cycle >= burst_start && cycle - burst_start < burst_cycles) scale = ADC_SCALE * burst_gain;
+
       all_valid = 1'b1;
       for (int lane = 0; lane < 3; lane++) begin
         real fi, fq, ni, nq;
@@ -148,11 +165,12 @@ module tb_orx #(
         end
         ni = gauss(state);
         nq = gauss(state);
-        tdata[32*lane+:16] <= adc(((gain_re * fi - gain_im * fq) + ni) * ADC_SCALE + dc_i);
-        tdata[32*lane+16+:16] <= adc(((gain_re * fq + gain_im * fi) + nq) * ADC_SCALE + dc_q);
+        tdata[32*lane+:16] <= adc(((gain_re * fi - gain_im * fq) + ni) * scale + dc_i);
+        tdata[32*lane+16+:16] <= adc(((gain_re * fq + gain_im * fi) + nq) * scale + dc_q);
         all_valid &= sample_valid(delay + 2 - lane);
       end
       rng <= state;
+      cycle <= cycle + 1;
       tvalid <= all_valid;
 
       for (int j = 0; j < HISTORY; j++) begin

@@ -1,0 +1,562 @@
+#!/usr/bin/env python3
+"""Closed-loop corner cases of the adaptation engine: skips, retries, pivot failure, longest delay."""
+import argparse
+import math
+import os
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+import loop
+import loop_cases as lc
+import sbd_adapt_model as am
+import sbd_waveform as wf
+
+sm = loop.sm
+
+BUILD = lc.BUILD
+PERIOD = loop.PERIOD
+CAPTURE_BEATS = lc.CAPTURE_BEATS
+POLL = 16
+
+# Registers beyond those of loop.py and loop_cases.py
+REG_SETTLE = 0x04C
+REG_RETRY = 0x050
+REG_CLIP_MAX = 0x054
+REG_LOW_POWER = 0x058
+DISCARDS = (("tdd", 0x080), ("obs", 0x084), ("clip", 0x088), ("lowpwr", 0x08C))
+SEQ_STEP_ALIGN = 3
+SETTLE = 512
+CLIP_MAX = 16
+DEFAULT_TRIES = 3
+DEFAULT_HOLDOFF = 1024
+
+ITER_DONE, ROLLBACK, SKIPPED, PIVOT_FAIL, ALIGN_FAIL = (1 << (16 + k) for k in range(5))
+ENGINE_BITS = loop.IRQ_ENGINE
+
+
+def retry_word(tries, holdoff):
+    return (holdoff << 16) | tries
+
+
+# Script pieces
+
+def start_single(script, tag, chain, beat=None):
+    """Single iteration on a chain, started at a given beat count when one is given."""
+    script.write(loop.REG_SEQ_CTRL, lc.SEQ_SINGLE | (chain << 4))
+    script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
+    offset = None
+    if beat is not None:
+        offset = lc.align_to_beat(script, beat, (tag, "aligned"), 3 * PERIOD)
+    script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
+    return offset
+
+
+def read_outcome(script, tag):
+    """Status after the iteration, then the discard counters, which are cleared."""
+    for name, addr in (("irq", sm.REG_IRQ_STATUS), ("status", loop.REG_SEQ_STATUS),
+                       ("iter_cycles", loop.REG_ITER_CYCLES)):
+        script.read(addr, label=(tag, name))
+    for name, addr in DISCARDS:
+        script.read(addr, label=(tag, name))
+        script.write(addr, 0)
+
+
+def end_single(script, tag):
+    script.wait(sm.REG_IRQ_STATUS, ENGINE_BITS, 0, lc.ITER_TIMEOUT, not_equal=True,
+                label=(tag, "event"))
+    script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.IDLE_TIMEOUT, label=(tag, "idle"))
+    read_outcome(script, tag)
+
+
+def stop_after_capture(script, tag):
+    """Stop once the capture has been taken, which leaves the engine idle after align."""
+    script.wait(loop.REG_SEQ_STATUS, 0xF, SEQ_STEP_ALIGN, lc.STEP_TIMEOUT, label=(tag, "align"))
+    script.write(loop.REG_SEQ_CMD, loop.SEQ_STOP)
+    script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.IDLE_TIMEOUT, label=(tag, "idle"))
+    read_outcome(script, tag)
+
+
+def read_coefficients(script, chain, tag):
+    lc.read_memory(script, chain, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
+
+
+# Read-back checks
+
+def engine_names(bits):
+    return " ".join(n for k, n in enumerate(loop.IRQ_NAMES) if (bits >> (16 + k)) & 1) or "none"
+
+
+def check_outcome(check, tag, regs, chain, irq, discards, iter_cycles=0, skipped=None):
+    got = regs["irq"] & ENGINE_BITS
+    check(f"{tag}/irq", got == irq, f"got {engine_names(got)}, want {engine_names(irq)}")
+    counts = {name: regs[name] for name, _ in DISCARDS}
+    want = {name: discards.get(name, 0) for name, _ in DISCARDS}
+    check(f"{tag}/discards", counts == want, f"got {counts}, want {want}")
+    if iter_cycles is not None:
+        check(f"{tag}/iter_cycles", regs["iter_cycles"] == iter_cycles,
+              f"ITER_CYCLES {regs['iter_cycles']}, want {iter_cycles}")
+    status = regs["status"]
+    check(f"{tag}/idle", status & (loop.SEQ_BUSY | 0xF) == 0, f"SEQ_STATUS {status:08x}")
+    if skipped is not None:
+        field = (status >> 16) & 0xF
+        check(f"{tag}/skipped_field", bool(field >> chain & 1) == skipped,
+              f"SEQ_STATUS[19:16] {field:x}, chain {chain} {'' if skipped else 'not '}expected")
+
+
+def coefficient_words(coef):
+    cI, cQ = am.parts(coef)
+    return [int(v) & 0xFFFFFFFF for pair in zip(cI, cQ) for v in pair]
+
+
+def check_coefficients(check, tag, words, coef):
+    want = coefficient_words(coef)
+    wrong = [k for k, (g, w) in enumerate(zip(words, want)) if g != w]
+    check(f"{tag}/coefficients", len(words) == len(want) and not wrong,
+          f"{len(wrong)} of {len(want)} words differ" if wrong else "")
+
+
+def dump_matches_tables(check, tag, window, chain, beats, coef, taps=lc.RESET_TAPS):
+    """DAC beats of a dump against the actuator model with the tables written by the script."""
+    valid, dac, _ = window["chains"][chain]
+    x = loop.model_drive(beats)
+    z = lc.periodic_actuator(x, *lc.chain_tables(coef, taps, 0))
+    index = (window["start"] + np.arange(len(dac)) - sm.DP_LAT) % PERIOD
+    wrong = int(np.any(dac != z[index], axis=(1, 2)).sum())
+    moved = int(np.any(x[index] != z[index], axis=(1, 2)).sum())
+    check(f"{tag}/dac_equals_tables", valid.all() and wrong == 0,
+          f"{wrong} of {len(dac)} beats differ, the tables change {moved} beats")
+
+
+# Case 1: singular matrices
+
+ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN = 0, 1, 2
+# At -46 dBFS the largest aligned sample stays below 812 counts, so a2 * a and
+# ytilde * a2 round to zero and every order 2 and 3 column of A is empty.
+# The envelopes still carry enough to pass the delay search.
+LOW_RMS = 0.005
+SINGULAR_DUMP = 4096
+
+
+def singular_stimulus(chain):
+    beats, valid = loop.stimulus(chain)
+    if chain == ZERO_CHAIN:
+        beats = np.zeros_like(beats)
+    elif chain == LOW_CHAIN:
+        iq = wf.ofdm_2x100(3 * PERIOD, rms=LOW_RMS, seed=loop.SEEDS[chain], filtered=True)
+        beats = wf.to_beats(iq)
+    elif chain == TDD_CHAIN:
+        valid = np.zeros_like(valid)
+    return beats, valid
+
+
+def singular_coefficients(chain):
+    return lc.coefficients(lc.RESET_TAPS, 10 + chain)
+
+
+def singular_script():
+    script = lc.base_script()
+    for chain in (ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN):
+        lc.prepare_chain(script, chain, lc.RESET_TAPS, 0, singular_coefficients(chain))
+        read_coefficients(script, chain, f"written{chain}")
+
+    # Low-power rule at its reset value
+    for chain in (ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN):
+        start_single(script, f"rule{chain}", chain)
+        end_single(script, f"rule{chain}")
+
+    # Without it the zero capture reaches the delay search and the low one the solver
+    script.write(REG_LOW_POWER, 0)
+    for chain in (ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN):
+        tag = f"norule{chain}"
+        start_single(script, tag, chain)
+        end_single(script, tag)
+        for name, addr in lc.ALIGN_REGS.items():
+            script.read(addr, label=(tag, name))
+        if chain == LOW_CHAIN:
+            lc.read_results(script, tag, chain)
+        else:
+            read_coefficients(script, chain, tag)
+        if chain == ZERO_CHAIN:
+            lc.read_memory(script, chain, lc.MEM_Z, 3 * CAPTURE_BEATS, tag)
+            lc.read_memory(script, chain, lc.MEM_Y, 3 * CAPTURE_BEATS, tag)
+        script.read(sm.chain_addr(chain, sm.REG_ACT_STATUS), label=(tag, "act_status"))
+
+    # Both banks of the low-level chain, the active one and then the other after a swap
+    script.at(script.cycle + 2 * sm.DP_LAT)
+    script.dump(SINGULAR_DUMP, 1 << LOW_CHAIN)
+    status = sm.chain_addr(LOW_CHAIN, sm.REG_ACT_STATUS)
+    loop.commit(script, LOW_CHAIN, 0)
+    script.wait(status, 0x2, 0, 2000, label=("swap", "done"))
+    script.read(status, label=("swap", "act_status"))
+    script.at(script.cycle + 2 * sm.DP_LAT)
+    script.dump(SINGULAR_DUMP, 1 << LOW_CHAIN)
+    return script
+
+
+def check_singular_case(groups, check, folder):
+    tries = DEFAULT_TRIES
+    rule_reason = {ZERO_CHAIN: "lowpwr", LOW_CHAIN: "lowpwr", TDD_CHAIN: "tdd"}
+    for chain, reason in rule_reason.items():
+        check_outcome(check, f"rule{chain}", groups[f"rule{chain}"]["regs"], chain, SKIPPED,
+                      {reason: tries}, skipped=True)
+        written = groups[f"written{chain}"]["words"][lc.MEM_CURRENT]
+        check_coefficients(check, f"written{chain}", written, singular_coefficients(chain))
+
+    # Zero capture: every lag of R is zero, so the peak is at lag -1 and alignment fails
+    tag = f"norule{ZERO_CHAIN}"
+    group = groups[tag]
+    z = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Z], 3), 16, 32)
+    y = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Y], 3), 14, 28)
+    fail = am.peak_and_fraction(am.xcorr(*am.envelopes(z, y)), lc.ALIGN_RATIO)[4]
+    check(f"{tag}/capture_zero", not z.any() and y.any(), f"{np.count_nonzero(z)} z samples non-zero")
+    check(f"{tag}/model_align_fails", fail)
+    check_outcome(check, tag, group["regs"], ZERO_CHAIN, ALIGN_FAIL if fail else ITER_DONE, {})
+    check_coefficients(check, tag, group["words"][lc.MEM_CURRENT], singular_coefficients(ZERO_CHAIN))
+    check(f"{tag}/act_status", group["regs"]["act_status"] & 0xF == 0xD,
+          f"ACT_STATUS {group['regs']['act_status']:x}")
+
+    # Low-level capture: aligned, accumulated bit for bit, and empty columns in A
+    tag = f"norule{LOW_CHAIN}"
+    group = groups[tag]
+    m = lc.model_capture(group, lc.RESET_TAPS)
+    lc.check_alignment(check, tag, m)
+    lc.check_accumulators(check, tag, m)
+    empty = int(np.sum(np.diag(m["A"]).real <= 0))
+    check(f"{tag}/model_empty_columns", empty > 0, f"{empty} diagonal entries of A not positive")
+    check_outcome(check, tag, group["regs"], LOW_CHAIN, PIVOT_FAIL, {})
+    current = m["data"]["current"]
+    want = singular_coefficients(LOW_CHAIN)
+    check(f"{tag}/coefficients", np.array_equal(current, want), lc.first_difference(current, want))
+    check(f"{tag}/act_status", group["regs"]["act_status"] & 0xF == 0xD,
+          f"ACT_STATUS {group['regs']['act_status']:x}")
+
+    # TDD-off capture: still discarded for TDD, the low-power rule plays no part
+    tag = f"norule{TDD_CHAIN}"
+    group = groups[tag]
+    check_outcome(check, tag, group["regs"], TDD_CHAIN, SKIPPED, {"tdd": tries}, skipped=True)
+    check_coefficients(check, tag, group["words"][lc.MEM_CURRENT], singular_coefficients(TDD_CHAIN))
+
+    # Tables of both banks as written
+    swap = groups["swap"]["regs"]["act_status"]
+    check("swap/bank_changed", swap & 0x3 == 0, f"ACT_STATUS {swap:x}")
+    windows = loop.read_dumps(folder)
+    check("dump_windows", len(windows) == 2 and all(w["complete"] for w in windows))
+    beats, _ = singular_stimulus(LOW_CHAIN)
+    for window, bank in zip(windows, ("bank1", "bank0")):
+        dump_matches_tables(check, bank, window, LOW_CHAIN, beats, singular_coefficients(LOW_CHAIN))
+
+
+# Case 2: clipped feedback
+
+CLIP_CHAIN = 0
+CLIP_TRIES = 4
+CLIP_HOLDOFF = 5000
+CLIP_START = PERIOD + 4096
+RECOVER_START = CLIP_START + PERIOD
+RECOVER_HOLDOFF = 2000
+# The receiver is overdriven from just before the first start until 1,200 beats
+# into the first capture of the second iteration
+BURST_DB = 10.0
+BURST_START = CLIP_START - 64
+BURST_END = RECOVER_START + SETTLE + 1200
+
+
+def clip_script():
+    script = lc.base_script()
+    lc.prepare_chain(script, CLIP_CHAIN, lc.RESET_TAPS, 0, lc.coefficients(lc.RESET_TAPS, 20))
+    script.write(REG_RETRY, retry_word(CLIP_TRIES, CLIP_HOLDOFF))
+
+    # Every try clipped
+    start_single(script, "all", CLIP_CHAIN, CLIP_START)
+    for count in range(1, CLIP_TRIES + 1):
+        script.wait(0x088, 0xFFFFFFFF, count, 2 * CLIP_HOLDOFF + 2 * CAPTURE_BEATS + 2 * SETTLE,
+                    label=("all", f"discard{count}"))
+    end_single(script, "all")
+
+    # First try clipped, the retry clean
+    script.write(REG_RETRY, retry_word(DEFAULT_TRIES, RECOVER_HOLDOFF))
+    start_single(script, "recover", CLIP_CHAIN, RECOVER_START)
+    script.wait(0x088, 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE, label=("recover", "discard1"))
+    stop_after_capture(script, "recover")
+    lc.read_memory(script, CLIP_CHAIN, lc.MEM_Y, 3 * CAPTURE_BEATS, "recover")
+    return script
+
+
+def check_clip_case(groups, check, folder):
+    group = groups["all"]
+    regs, cycles = group["regs"], group["cycles"]
+    check_outcome(check, "all", regs, CLIP_CHAIN, SKIPPED, {"clip": CLIP_TRIES}, skipped=True)
+
+    # From one discard to the next: the hold-off, then at most one capture
+    times = [cycles[f"discard{k}"] for k in range(1, CLIP_TRIES + 1)]
+    gaps = np.diff(times)
+    low, high = CLIP_HOLDOFF - POLL, CLIP_HOLDOFF + CAPTURE_BEATS + 8 * POLL
+    check("all/holdoff", all(low <= g <= high for g in gaps),
+          f"cycles between discards {gaps.tolist()}, allowed {low} to {high}")
+    check("all/first_try", times[0] - cycles["aligned"] <= SETTLE + CAPTURE_BEATS + 8 * POLL,
+          f"first discard {times[0] - cycles['aligned']} cycles after the start")
+
+    group = groups["recover"]
+    regs = group["regs"]
+    check_outcome(check, "recover", regs, CLIP_CHAIN, 0, {"clip": 1}, iter_cycles=None)
+    check("recover/stopped_in_align", regs["align"] & 0xF == SEQ_STEP_ALIGN,
+          f"SEQ_STATUS {regs['align']:08x}")
+    y = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Y], 3), 14, 28)
+    rails = int(np.sum(np.isin(y.real, (-8192, 8191)) | np.isin(y.imag, (-8192, 8191))))
+    check("recover/capture_clean", rails <= CLIP_MAX, f"{rails} feedback samples at a rail")
+    discard = group["cycles"]["discard1"]
+    check("recover/discard_in_burst", discard <= BURST_END + CAPTURE_BEATS + 8 * POLL,
+          f"discard in cycle {discard}, burst ends in cycle {BURST_END}")
+
+
+# Case 3: loop delay of 255.5 samples
+
+DELAY_CHAIN = 0
+DELAY_ORX = 249
+DELAY_FRAC = 0.5
+DELAY_TOTAL = lc.ORX_REGISTERS + DELAY_ORX + DELAY_FRAC
+DELAY_ITERATIONS = 4
+
+
+def delay_coefficients():
+    coef = np.zeros(am.COLUMNS, complex)
+    coef[0] = 16384
+    return coef
+
+
+def delay_script():
+    script = lc.base_script()
+    lc.prepare_chain(script, DELAY_CHAIN, lc.RESET_TAPS, 0, delay_coefficients())
+
+    # Baseline once the CFR has settled
+    script.at(PERIOD + sm.DP_LAT)
+    script.dump(PERIOD, 1 << DELAY_CHAIN)
+
+    # One iteration held before its commit, so the capture can be read
+    lc.run_iteration(script, "first", DELAY_CHAIN, refine=lc.REFINE_STEPS)
+    lc.read_results(script, "first", DELAY_CHAIN)
+
+    script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
+    script.write(loop.REG_SEQ_CTRL, loop.SEQ_CONTINUOUS | (1 << (8 + DELAY_CHAIN)))
+    script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
+    for index in range(DELAY_ITERATIONS):
+        tag = f"iter{index}"
+        script.wait(sm.REG_IRQ_STATUS, ENGINE_BITS, 0, lc.ITER_TIMEOUT, not_equal=True,
+                    label=(tag, "event"))
+        for name, addr in (("irq", sm.REG_IRQ_STATUS), ("align_delay", lc.ALIGN_REGS["align_delay"]),
+                           ("iter_cycles", loop.REG_ITER_CYCLES)):
+            script.read(addr, label=(tag, name))
+        script.write(sm.REG_IRQ_STATUS, ENGINE_BITS)
+    script.write(loop.REG_SEQ_CMD, loop.SEQ_STOP)
+    script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.STEP_TIMEOUT, label=("end", "idle"))
+    for name, addr in DISCARDS:
+        script.read(addr, label=("end", name))
+    script.at(script.cycle + 2 * sm.DP_LAT)
+    script.dump(PERIOD, 1 << DELAY_CHAIN)
+    return script
+
+
+def delay_value(word):
+    return (word & 0xFF) + ((word >> 16) & 0xFFFF) / 2 ** 16
+
+
+def check_delay_case(groups, check, folder):
+    m = lc.model_capture(groups["first"], lc.RESET_TAPS)
+    check("first/align_pass", not m["fail"], "model alignment fails" if m["fail"] else "")
+    check("first/align_delay", (m["dut_int"], m["dut_mu"]) == (m["d_int"], m["mu"]),
+          f"got D_int {m['dut_int']} mu {m['dut_mu']}, want {m['d_int']} {m['mu']}")
+    check("first/farrow", np.array_equal(m["h_read"], m["h_round"]),
+          f"got {m['h_read'].tolist()}, want {m['h_round'].tolist()}")
+    delay = m["dut_int"] + m["dut_mu"] / 2 ** 16
+    check("first/receiver_delay", m["dut_int"] == int(DELAY_TOTAL)
+          and abs(delay - DELAY_TOTAL) <= lc.DELAY_TOLERANCE,
+          f"{delay:.4f} samples, set {DELAY_TOTAL:.2f}")
+    lc.check_accumulators(check, "first", m)
+
+    for index in range(DELAY_ITERATIONS):
+        tag = f"iter{index}"
+        regs = groups[tag]["regs"]
+        bits = regs["irq"] & ENGINE_BITS
+        delay = delay_value(regs["align_delay"])
+        print(f"  {tag}: {engine_names(bits)}, ALIGN_DELAY {delay:.4f}, "
+              f"ITER_CYCLES {regs['iter_cycles']}")
+        check(f"{tag}/done", bits & ITER_DONE and not bits & (SKIPPED | PIVOT_FAIL | ALIGN_FAIL),
+              engine_names(bits))
+        check(f"{tag}/delay", regs["align_delay"] & 0xFF == int(DELAY_TOTAL)
+              and abs(delay - DELAY_TOTAL) <= lc.DELAY_TOLERANCE, f"{delay:.4f} samples")
+    counts = {name: groups["end"]["regs"][name] for name, _ in DISCARDS}
+    print(f"  discards {counts}")
+
+    windows = loop.read_dumps(folder)
+    check("dump_windows", len(windows) == 2 and all(w["complete"] for w in windows))
+    if len(windows) != 2:
+        return
+    before = loop.window_aclr(windows[0], DELAY_CHAIN)
+    after = loop.window_aclr(windows[1], DELAY_CHAIN)
+    for side in ("lower_dbc", "upper_dbc"):
+        check(f"aclr/{side}", after[side] <= loop.ACLR_TARGET_DBC,
+              f"{before[side]:.2f} dBc before, {after[side]:.2f} dBc after "
+              f"{DELAY_ITERATIONS} iterations")
+
+
+# Case 4: TDD transmit-off edges inside a capture
+
+TDD_EDGE_CHAIN = 1
+TDD_STARTS = (PERIOD + 4096, 3 * PERIOD + 4096)
+# A short gap with both edges inside the first capture, then a gap that is
+# already running when the capture starts and ends inside it
+TDD_GAPS = ((SETTLE + 1000, 40), (SETTLE - 200, 600))
+TDD_SLACK = 64
+
+
+def tdd_stimulus(chain):
+    beats, valid = loop.stimulus(chain)
+    if chain == TDD_EDGE_CHAIN:
+        valid = valid.copy()
+        for start, (offset, length) in zip(TDD_STARTS, TDD_GAPS):
+            first = start + offset - sm.DP_LAT
+            valid[np.arange(first, first + length) % PERIOD] = False
+    return beats, valid
+
+
+def tdd_script():
+    script = lc.base_script()
+    lc.prepare_chain(script, TDD_EDGE_CHAIN, lc.RESET_TAPS, 0, lc.coefficients(lc.RESET_TAPS, 30))
+    for index, start in enumerate(TDD_STARTS):
+        tag = f"gap{index}"
+        start_single(script, tag, TDD_EDGE_CHAIN, start)
+        script.wait(0x080, 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE, label=(tag, "discard1"))
+        stop_after_capture(script, tag)
+        lc.read_memory(script, TDD_EDGE_CHAIN, lc.MEM_Z, 3 * CAPTURE_BEATS, tag)
+    return script
+
+
+def check_tdd_case(groups, check, folder):
+    beats, valid = tdd_stimulus(TDD_EDGE_CHAIN)
+    x = loop.model_drive(np.where(valid[:, None, None], beats, 0))
+    z = lc.periodic_actuator(x, *lc.chain_tables(lc.coefficients(lc.RESET_TAPS, 30),
+                                                 lc.RESET_TAPS, 0))
+    for index, (start, (offset, length)) in enumerate(zip(TDD_STARTS, TDD_GAPS)):
+        tag = f"gap{index}"
+        group = groups[tag]
+        regs, cycles = group["regs"], group["cycles"]
+        check_outcome(check, tag, regs, TDD_EDGE_CHAIN, 0, {"tdd": 1}, iter_cycles=None)
+
+        # The gap on m_dac_valid is in DAC cycles start + offset onwards
+        gap_start, gap_end = start + offset, start + offset + length
+        discard = cycles["discard1"]
+        check(f"{tag}/discard_time", gap_start <= discard + POLL
+              and discard <= start + SETTLE + CAPTURE_BEATS + 8 * POLL,
+              f"discard seen in cycle {discard}, gap in cycles {gap_start} to {gap_end - 1}")
+
+        # The kept capture is a run of valid beats after the gap
+        captured = lc.capture_beats(group["words"][lc.MEM_Z])
+        runs = lc.find_run(z, captured)
+        first, matched = max(runs, key=lambda run: run[1]) if runs else (None, 0)
+        check(f"{tag}/capture_is_model", matched == CAPTURE_BEATS,
+              f"{matched} of {CAPTURE_BEATS} beats match the model output")
+        if first is None:
+            continue
+        cycle = first + sm.DP_LAT
+        while cycle < start:
+            cycle += PERIOD
+        span = (cycle - sm.DP_LAT + np.arange(CAPTURE_BEATS)) % PERIOD
+        check(f"{tag}/capture_valid", valid[span].all(), "capture includes a gap beat")
+        # The discard is seen up to two polls after it happened
+        low = discard - 2 * POLL + DEFAULT_HOLDOFF
+        check(f"{tag}/retry_after_holdoff", low <= cycle <= discard + DEFAULT_HOLDOFF + TDD_SLACK,
+              f"kept capture from DAC cycle {cycle}, discard seen in cycle {discard}")
+
+
+CASES = {
+    "corner_singular": dict(script=singular_script, check=check_singular_case,
+                            stimulus=singular_stimulus, plusargs=[]),
+    "corner_clipped": dict(script=clip_script, check=check_clip_case, stimulus=loop.stimulus,
+                           plusargs=[f"+orx_burst_db={BURST_DB}", f"+orx_burst_start={BURST_START}",
+                                     f"+orx_burst_cycles={BURST_END - BURST_START}"]),
+    "corner_delay_255": dict(script=delay_script, check=check_delay_case, stimulus=loop.stimulus,
+                             plusargs=[f"+orx_delay={DELAY_ORX}", f"+orx_frac={DELAY_FRAC}"]),
+    "corner_tdd_capture": dict(script=tdd_script, check=check_tdd_case, stimulus=tdd_stimulus,
+                               plusargs=[]),
+}
+
+
+# Build and run
+
+def write_case(name, script, stimulus):
+    folder = os.path.join(BUILD, "cases", name)
+    os.makedirs(folder, exist_ok=True)
+    for chain in range(loop.CHAINS):
+        loop.write_stimulus(folder, chain, *stimulus(chain))
+    with open(os.path.join(folder, "cmds.txt"), "w") as handle:
+        handle.write(script.text())
+    cycles = script.cycle + 2
+    with open(os.path.join(folder, "meta.txt"), "w") as handle:
+        handle.write(f"cycles {cycles}\nwatchdog {cycles + script.waits}\n")
+    return folder
+
+
+def simulate(binary, folder, name, plusargs):
+    command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
+               "+verilator+quiet"] + plusargs
+    start = time.time()
+    try:
+        result = subprocess.run(command, cwd=loop.ROOT, capture_output=True, text=True,
+                                timeout=loop.SIM_TIMEOUT)
+        log = result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        log = f"FAIL {name} timeout after {loop.SIM_TIMEOUT} s\n"
+    with open(os.path.join(folder, "sim.log"), "w") as handle:
+        handle.write(log)
+    verdict = next((line for line in log.splitlines() if line.startswith(("PASS", "FAIL"))),
+                   f"FAIL {name} no verdict")
+    return verdict, time.time() - start
+
+
+def run_case(binary, name):
+    case = CASES[name]
+    script = case["script"]()
+    folder = write_case(name, script, case["stimulus"])
+    verdict, elapsed = simulate(binary, folder, name, case["plusargs"])
+    print(f"{name}: {verdict} ({elapsed:.0f} s)")
+    check = loop.Checks()
+    check("simulation", verdict.startswith("PASS"), verdict)
+    groups, complete = lc.collect(script, folder)
+    check("read_log", complete, "" if complete else "reads missing from the log")
+    if verdict.startswith("PASS") and complete:
+        try:
+            case["check"](groups, check, folder)
+        except (KeyError, ValueError, OverflowError, np.linalg.LinAlgError) as error:
+            check("analysis", False, f"{type(error).__name__}: {error}")
+    return not check.failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", choices=sorted(CASES), action="append",
+                        help="run this case only, can be repeated")
+    args = parser.parse_args()
+
+    loop.BUILD = BUILD
+    binary = loop.build()
+    names = args.only or list(CASES)
+    if binary is None:
+        print(f"0 passed, {len(names)} failed")
+        return 1
+    passed = failed = 0
+    for name in names:
+        if run_case(binary, name):
+            passed += 1
+            print(f"PASS {name}")
+        else:
+            failed += 1
+            print(f"FAIL {name}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
