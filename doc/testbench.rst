@@ -260,3 +260,50 @@ against their definitions, and the spectral regrowth at the drive.
 the adjacent channels, on a memoryless cubic of flat Gaussian bands, whose
 adjacent power follows in closed form, on OFDM with a tone, and on the PAPR
 of complex Gaussian noise (9.64 dB at 0.01 %).
+
+Corner-case controls
+--------------------
+
+Receiver overdrive
+~~~~~~~~~~~~~~~~~~
+
+The receiver can be overdriven for a window of cycles, so that the ADC clips
+in some captures and not in others. Inside the window the signal, noise and
+DC are scaled by the burst gain ahead of the rounding and the clipping to
+-8192 .. 8191. The window counts cycles from the first cycle with ``rst_n``
+high, which is also the value of ``BEAT_COUNT`` in that cycle, and a beat
+computed in cycle ``c`` is on ``tdata`` in cycle ``c + 1``. With the default
+window length of zero the receiver output is exactly as before, and the
+NumPy twin has no burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+orx_burst_db=``
+     - 0.0
+     - Extra gain inside the window in dB
+   * - ``+orx_burst_start=``
+     - 0
+     - First cycle of the window
+   * - ``+orx_burst_cycles=``
+     - 0
+     - Length of the window in cycles
+
+The corner cases get the other conditions they need from the existing
+controls. The longest loop delay of 255.5 samples is ``+orx_delay=249`` with
+``+orx_frac=0.5``, because the two registers add six samples. An all-zero
+capture, a low-level capture and TDD gaps are written into the stimulus
+files of the closed-loop testbench as zero beats, scaled beats and ``tvalid``
+low.
+
+Interrupt monitor
+~~~~~~~~~~~~~~~~~
+
+``dv/tb/tb_irq_log.sv`` is bound into ``tb_loop`` and writes every change of
+``irq`` to ``irq.txt`` in the case folder, as the cycle and the new level.
+It samples on the falling edge, as the testbench does for APB read data, and
+its cycle count is that of the testbench, so a level can be matched to the
+``IRQ_STATUS`` read in the same cycle. Only the corner cases build it in.

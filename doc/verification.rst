@@ -149,3 +149,56 @@ Planned tests
      - retries and skips, alignment at the longest delay, stops before and after the commit
    * - Resets
      - reset in every sequencer step, each interrupt source raised at the top level
+
+Adaptation corner cases
+-----------------------
+
+``dv/tests/loop_corners.py`` runs the corner cases of the adaptation engine
+in the closed-loop bench. Each case writes its own stimulus files and
+receiver plusargs, reads back the engine state and compares it with the
+adaptation model and with the rules of the adaptation description. The
+engine interrupt sources are enabled, and every ``IRQ_STATUS`` read is also
+matched against the ``irq`` pin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``corner_singular``
+     - an all-zero capture, a capture at -46 dBFS and a TDD transmit-off
+       capture, one chain each. With ``LOW_POWER`` at its reset value the
+       first two are discarded for low power and the third for TDD, three
+       tries each, then ``SKIPPED`` and the chain's skip bit. With
+       ``LOW_POWER`` at zero the zero capture fails alignment, the low-level
+       capture is aligned and accumulated bit for bit and ends in
+       ``PIVOT_FAIL``, and the TDD capture is still skipped. The
+       coefficients read back as written, and both banks of the low-level
+       chain still give the actuator output of the tables written.
+   * - ``corner_clipped``
+     - the receiver overdriven by 10 dB: four tries, discarded for clipping
+       one hold-off plus one capture apart, then skipped. In a second
+       iteration only the first try clips, and the retry is kept with no
+       feedback sample at a rail.
+   * - ``corner_delay_255``
+     - a loop delay of 255.5 samples: integer delay and fraction exact
+       against the model on the read-back buffers and within 0.1 sample of
+       the set delay in every iteration, exact accumulators, and the ACLR
+       target of ``loop_adapt`` after four iterations of one chain
+   * - ``corner_tdd_capture``
+     - a 40-beat TDD gap inside a capture and a gap that is still running
+       when the capture starts: one TDD discard each, a retry one hold-off
+       later, and a kept ``z`` buffer equal to the model output over valid
+       beats
+   * - ``dir_tdd_pulse_edges``
+     - a top-level case: TDD gaps of 1, 3 and 8 beats with their edges at
+       every offset from 24 beats before to 24 beats after an isolated
+       peak, with stage 1 alone, stage 2 alone, both stages and a weak
+       stage 1, compared with the model in every cycle
+
+Note that an all-zero capture never reaches the solver. With the low-power
+rule off, every lag of its correlation is zero, so the peak is taken at lag
+-1 and alignment fails first. The singular matrix therefore comes from the
+low-level capture. Its aligned samples stay below about 800 counts, so
+``a2·a`` and ``ỹ·a2`` round to zero and every column of orders 2 and 3 is
+empty, while the envelopes still carry enough for the delay search.

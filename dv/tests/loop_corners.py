@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Closed-loop corner cases of the adaptation engine: skips, retries, pivot failure, longest delay."""
 import argparse
-import math
+import bisect
+import fcntl
 import os
 import subprocess
 import sys
@@ -16,7 +17,8 @@ import sbd_waveform as wf
 
 sm = loop.sm
 
-BUILD = lc.BUILD
+BUILD = os.path.join(loop.ROOT, "build", "corners")
+IRQ_PROBE = "dv/tb/tb_irq_log.sv"
 PERIOD = loop.PERIOD
 CAPTURE_BEATS = lc.CAPTURE_BEATS
 POLL = 16
@@ -42,6 +44,12 @@ def retry_word(tries, holdoff):
 
 
 # Script pieces
+
+def base_script():
+    script = lc.base_script()
+    script.write(sm.REG_IRQ_ENABLE, ENGINE_BITS)
+    return script
+
 
 def start_single(script, tag, chain, beat=None):
     """Single iteration on a chain, started at a given beat count when one is given."""
@@ -130,6 +138,34 @@ def dump_matches_tables(check, tag, window, chain, beats, coef, taps=lc.RESET_TA
           f"{wrong} of {len(dac)} beats differ, the tables change {moved} beats")
 
 
+def irq_changes(folder):
+    changes = []
+    with open(os.path.join(folder, "irq.txt")) as handle:
+        for line in handle:
+            cycle, level = line.split()
+            changes.append((int(cycle), int(level)))
+    return changes
+
+
+def check_irq_pin(check, groups, folder):
+    """irq in the setup cycle of every IRQ_STATUS read against the enabled engine bits read."""
+    changes = irq_changes(folder)
+    cycles = [cycle for cycle, _ in changes]
+    wrong = []
+    reads = 0
+    for tag, group in groups.items():
+        if "irq" not in group["regs"] or "irq" not in group["cycles"]:
+            continue
+        setup = group["cycles"]["irq"] - 1
+        index = bisect.bisect_right(cycles, setup) - 1
+        level = changes[index][1] if index >= 0 else 0
+        want = int(bool(group["regs"]["irq"] & ENGINE_BITS))
+        reads += 1
+        if level != want:
+            wrong.append(f"{tag}: irq {level} with IRQ_STATUS {group['regs']['irq']:08x}")
+    check("irq_pin", reads > 0 and not wrong, "; ".join(wrong[:4]) or f"{reads} reads")
+
+
 # Case 1: singular matrices
 
 ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN = 0, 1, 2
@@ -157,7 +193,7 @@ def singular_coefficients(chain):
 
 
 def singular_script():
-    script = lc.base_script()
+    script = base_script()
     for chain in (ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN):
         lc.prepare_chain(script, chain, lc.RESET_TAPS, 0, singular_coefficients(chain))
         read_coefficients(script, chain, f"written{chain}")
@@ -265,7 +301,7 @@ BURST_END = RECOVER_START + SETTLE + 1200
 
 
 def clip_script():
-    script = lc.base_script()
+    script = base_script()
     lc.prepare_chain(script, CLIP_CHAIN, lc.RESET_TAPS, 0, lc.coefficients(lc.RESET_TAPS, 20))
     script.write(REG_RETRY, retry_word(CLIP_TRIES, CLIP_HOLDOFF))
 
@@ -328,7 +364,7 @@ def delay_coefficients():
 
 
 def delay_script():
-    script = lc.base_script()
+    script = base_script()
     lc.prepare_chain(script, DELAY_CHAIN, lc.RESET_TAPS, 0, delay_coefficients())
 
     # Baseline once the CFR has settled
@@ -423,7 +459,7 @@ def tdd_stimulus(chain):
 
 
 def tdd_script():
-    script = lc.base_script()
+    script = base_script()
     lc.prepare_chain(script, TDD_EDGE_CHAIN, lc.RESET_TAPS, 0, lc.coefficients(lc.RESET_TAPS, 30))
     for index, start in enumerate(TDD_STARTS):
         tag = f"gap{index}"
@@ -464,7 +500,8 @@ def check_tdd_case(groups, check, folder):
         while cycle < start:
             cycle += PERIOD
         span = (cycle - sm.DP_LAT + np.arange(CAPTURE_BEATS)) % PERIOD
-        check(f"{tag}/capture_valid", valid[span].all(), "capture includes a gap beat")
+        gap_beats = int((~valid[span]).sum())
+        check(f"{tag}/capture_valid", gap_beats == 0, f"{gap_beats} gap beats in the capture")
         # The discard is seen up to two polls after it happened
         low = discard - 2 * POLL + DEFAULT_HOLDOFF
         check(f"{tag}/retry_after_holdoff", low <= cycle <= discard + DEFAULT_HOLDOFF + TDD_SLACK,
@@ -529,9 +566,28 @@ def run_case(binary, name):
     if verdict.startswith("PASS") and complete:
         try:
             case["check"](groups, check, folder)
-        except (KeyError, ValueError, OverflowError, np.linalg.LinAlgError) as error:
+            check_irq_pin(check, groups, folder)
+        except (KeyError, ValueError, OverflowError, OSError, np.linalg.LinAlgError) as error:
             check("analysis", False, f"{type(error).__name__}: {error}")
     return not check.failed
+
+
+def build():
+    """The loop bench of loop.py with the irq monitor bound into it, in a folder of its own."""
+    os.makedirs(BUILD, exist_ok=True)
+    build_with = loop.run.verilator_build
+
+    def with_probe(root, folder, top, sources, optimise):
+        return build_with(root, folder, top, sources + [IRQ_PROBE], optimise)
+
+    with open(os.path.join(BUILD, "build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        loop.BUILD = BUILD
+        loop.run.verilator_build = with_probe
+        try:
+            return loop.build_locked()
+        finally:
+            loop.run.verilator_build = build_with
 
 
 def main():
@@ -540,8 +596,7 @@ def main():
                         help="run this case only, can be repeated")
     args = parser.parse_args()
 
-    loop.BUILD = BUILD
-    binary = loop.build()
+    binary = build()
     names = args.only or list(CASES)
     if binary is None:
         print(f"0 passed, {len(names)} failed")
