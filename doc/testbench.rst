@@ -264,17 +264,18 @@ of complex Gaussian noise (9.64 dB at 0.01 %).
 Corner-case controls
 --------------------
 
-Receiver overdrive
-~~~~~~~~~~~~~~~~~~
+Receiver overdrive and dropout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The receiver can be overdriven for a window of cycles, so that the ADC clips
 in some captures and not in others. Inside the window the signal, noise and
 DC are scaled by the burst gain ahead of the rounding and the clipping to
--8192 .. 8191. The window counts cycles from the first cycle with ``rst_n``
-high, which is also the value of ``BEAT_COUNT`` in that cycle, and a beat
-computed in cycle ``c`` is on ``tdata`` in cycle ``c + 1``. With the default
-window length of zero the receiver output is exactly as before, and the
-NumPy twin has no burst.
+-8192 .. 8191. A second window holds ``tvalid`` low whatever the PA valid
+flags say, for the observation discard rule. Both windows count cycles from
+the first cycle with ``rst_n`` high, which is also the value of
+``BEAT_COUNT`` in that cycle, and a beat computed in cycle ``c`` is on
+``tdata`` in cycle ``c + 1``. With the default window lengths of zero the
+receiver output is exactly as before. The NumPy twin has neither window.
 
 .. list-table::
    :header-rows: 1
@@ -291,6 +292,12 @@ NumPy twin has no burst.
    * - ``+orx_burst_cycles=``
      - 0
      - Length of the window in cycles
+   * - ``+orx_dropout_start=``
+     - 0
+     - First cycle with ``tvalid`` held low
+   * - ``+orx_dropout_cycles=``
+     - 0
+     - Cycles with ``tvalid`` held low
 
 The corner cases get the other conditions they need from the existing
 controls. The longest loop delay of 255.5 samples is ``+orx_delay=249`` with

@@ -175,11 +175,13 @@ matched against the ``irq`` pin.
        ``PIVOT_FAIL``, and the TDD capture is still skipped. The
        coefficients read back as written, and both banks of the low-level
        chain still give the actuator output of the tables written.
-   * - ``corner_clipped``
+   * - ``corner_feedback``
      - the receiver overdriven by 10 dB: four tries, discarded for clipping
        one hold-off plus one capture apart, then skipped. In a second
        iteration only the first try clips, and the retry is kept with no
-       feedback sample at a rail.
+       feedback sample at a rail. In a third, ``s_axis_obs_tvalid`` drops
+       for 20 cycles inside the first capture, which is discarded for the
+       observation reason and retried.
    * - ``corner_delay_255``
      - a loop delay of 255.5 samples: integer delay and fraction exact
        against the model on the read-back buffers and within 0.1 sample of

@@ -32,6 +32,7 @@ module tb_orx #(
   int unsigned seed;
   real         burst_db;
   longint      burst_start, burst_cycles;
+  longint      dropout_start, dropout_cycles;
   real         fir         [TAPS];
   real         gain_re, gain_im, sigma, burst_gain;
 
@@ -59,6 +60,8 @@ module tb_orx #(
     burst_db = 0.0;
     burst_start = 0;
     burst_cycles = 0;
+    dropout_start = 0;
+    dropout_cycles = 0;
     void'($value$plusargs("orx_delay=%d", delay));
     void'($value$plusargs("orx_frac=%f", frac));
     void'($value$plusargs("orx_gain_db=%f", gain_db));
@@ -70,6 +73,8 @@ module tb_orx #(
     void'($value$plusargs("orx_burst_db=%f", burst_db));
     void'($value$plusargs("orx_burst_start=%d", burst_start));
     void'($value$plusargs("orx_burst_cycles=%d", burst_cycles));
+    void'($value$plusargs("orx_dropout_start=%d", dropout_start));
+    void'($value$plusargs("orx_dropout_cycles=%d", dropout_cycles));
     if (delay < CENTRE || delay > MAX_DELAY) $fatal(1, "tb_orx: delay %0d out of range", delay);
     if (frac < 0.0 || frac >= 1.0) $fatal(1, "tb_orx: fraction %f out of range", frac);
     if (seed == 0) $fatal(1, "tb_orx: seed must be non-zero");
@@ -169,6 +174,7 @@ module tb_orx #(
         tdata[32*lane+16+:16] <= adc(((gain_re * fq + gain_im * fi) + nq) * scale + dc_q);
         all_valid &= sample_valid(delay + 2 - lane);
       end
+      if (cycle >= dropout_start && cycle - dropout_start < dropout_cycles) all_valid = 1'b0;
       rng <= state;
       cycle <= cycle + 1;
       tvalid <= all_valid;

@@ -24,11 +24,10 @@ CAPTURE_BEATS = lc.CAPTURE_BEATS
 POLL = 16
 
 # Registers beyond those of loop.py and loop_cases.py
-REG_SETTLE = 0x04C
 REG_RETRY = 0x050
-REG_CLIP_MAX = 0x054
 REG_LOW_POWER = 0x058
 DISCARDS = (("tdd", 0x080), ("obs", 0x084), ("clip", 0x088), ("lowpwr", 0x08C))
+REG_DISCARD = dict(DISCARDS)
 SEQ_STEP_ALIGN = 3
 SETTLE = 512
 CLIP_MAX = 16
@@ -55,11 +54,9 @@ def start_single(script, tag, chain, beat=None):
     """Single iteration on a chain, started at a given beat count when one is given."""
     script.write(loop.REG_SEQ_CTRL, lc.SEQ_SINGLE | (chain << 4))
     script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
-    offset = None
     if beat is not None:
-        offset = lc.align_to_beat(script, beat, (tag, "aligned"), 3 * PERIOD)
+        lc.align_to_beat(script, beat, (tag, "aligned"), 3 * PERIOD)
     script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
-    return offset
 
 
 def read_outcome(script, tag):
@@ -168,7 +165,7 @@ def check_irq_pin(check, groups, folder):
 
 # Case 1: singular matrices
 
-ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN = 0, 1, 2
+ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN, FULL_CHAIN = 0, 1, 2, 3
 # At -46 dBFS the largest aligned sample stays below 812 counts, so a2 * a and
 # ytilde * a2 round to zero and every order 2 and 3 column of A is empty.
 # The envelopes still carry enough to pass the delay search.
@@ -194,9 +191,13 @@ def singular_coefficients(chain):
 
 def singular_script():
     script = base_script()
-    for chain in (ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN):
+    for chain in (ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN, FULL_CHAIN):
         lc.prepare_chain(script, chain, lc.RESET_TAPS, 0, singular_coefficients(chain))
         read_coefficients(script, chain, f"written{chain}")
+
+    # One whole iteration first, so that ITER_CYCLES has a value to keep
+    start_single(script, "full", FULL_CHAIN)
+    end_single(script, "full")
 
     # Low-power rule at its reset value
     for chain in (ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN):
@@ -234,12 +235,18 @@ def singular_script():
 
 def check_singular_case(groups, check, folder):
     tries = DEFAULT_TRIES
+    full = groups["full"]["regs"]
+    cycles = full["iter_cycles"]
+    check("full/iter_done", full["irq"] & ITER_DONE and cycles > 0,
+          f"{engine_names(full['irq'] & ENGINE_BITS)}, ITER_CYCLES {cycles}")
+
     rule_reason = {ZERO_CHAIN: "lowpwr", LOW_CHAIN: "lowpwr", TDD_CHAIN: "tdd"}
-    for chain, reason in rule_reason.items():
-        check_outcome(check, f"rule{chain}", groups[f"rule{chain}"]["regs"], chain, SKIPPED,
-                      {reason: tries}, skipped=True)
+    for chain in rule_reason:
         written = groups[f"written{chain}"]["words"][lc.MEM_CURRENT]
         check_coefficients(check, f"written{chain}", written, singular_coefficients(chain))
+    for chain, reason in rule_reason.items():
+        check_outcome(check, f"rule{chain}", groups[f"rule{chain}"]["regs"], chain, SKIPPED,
+                      {reason: tries}, cycles, skipped=True)
 
     # Zero capture: every lag of R is zero, so the peak is at lag -1 and alignment fails
     tag = f"norule{ZERO_CHAIN}"
@@ -249,7 +256,8 @@ def check_singular_case(groups, check, folder):
     fail = am.peak_and_fraction(am.xcorr(*am.envelopes(z, y)), lc.ALIGN_RATIO)[4]
     check(f"{tag}/capture_zero", not z.any() and y.any(), f"{np.count_nonzero(z)} z samples non-zero")
     check(f"{tag}/model_align_fails", fail)
-    check_outcome(check, tag, group["regs"], ZERO_CHAIN, ALIGN_FAIL if fail else ITER_DONE, {})
+    check_outcome(check, tag, group["regs"], ZERO_CHAIN, ALIGN_FAIL if fail else ITER_DONE, {},
+                  cycles)
     check_coefficients(check, tag, group["words"][lc.MEM_CURRENT], singular_coefficients(ZERO_CHAIN))
     check(f"{tag}/act_status", group["regs"]["act_status"] & 0xF == 0xD,
           f"ACT_STATUS {group['regs']['act_status']:x}")
@@ -262,7 +270,7 @@ def check_singular_case(groups, check, folder):
     lc.check_accumulators(check, tag, m)
     empty = int(np.sum(np.diag(m["A"]).real <= 0))
     check(f"{tag}/model_empty_columns", empty > 0, f"{empty} diagonal entries of A not positive")
-    check_outcome(check, tag, group["regs"], LOW_CHAIN, PIVOT_FAIL, {})
+    check_outcome(check, tag, group["regs"], LOW_CHAIN, PIVOT_FAIL, {}, cycles)
     current = m["data"]["current"]
     want = singular_coefficients(LOW_CHAIN)
     check(f"{tag}/coefficients", np.array_equal(current, want), lc.first_difference(current, want))
@@ -272,7 +280,8 @@ def check_singular_case(groups, check, folder):
     # TDD-off capture: still discarded for TDD, the low-power rule plays no part
     tag = f"norule{TDD_CHAIN}"
     group = groups[tag]
-    check_outcome(check, tag, group["regs"], TDD_CHAIN, SKIPPED, {"tdd": tries}, skipped=True)
+    check_outcome(check, tag, group["regs"], TDD_CHAIN, SKIPPED, {"tdd": tries}, cycles,
+                  skipped=True)
     check_coefficients(check, tag, group["words"][lc.MEM_CURRENT], singular_coefficients(TDD_CHAIN))
 
     # Tables of both banks as written
@@ -285,7 +294,7 @@ def check_singular_case(groups, check, folder):
         dump_matches_tables(check, bank, window, LOW_CHAIN, beats, singular_coefficients(LOW_CHAIN))
 
 
-# Case 2: clipped feedback
+# Case 2: clipped and missing feedback
 
 CLIP_CHAIN = 0
 CLIP_TRIES = 4
@@ -298,6 +307,10 @@ RECOVER_HOLDOFF = 2000
 BURST_DB = 10.0
 BURST_START = CLIP_START - 64
 BURST_END = RECOVER_START + SETTLE + 1200
+# Observation tvalid low for a few cycles inside the first capture of a third iteration
+DROPOUT_START = RECOVER_START + 2 * PERIOD
+DROPOUT_AT = DROPOUT_START + SETTLE + 1500
+DROPOUT_CYCLES = 20
 
 
 def clip_script():
@@ -308,16 +321,21 @@ def clip_script():
     # Every try clipped
     start_single(script, "all", CLIP_CHAIN, CLIP_START)
     for count in range(1, CLIP_TRIES + 1):
-        script.wait(0x088, 0xFFFFFFFF, count, 2 * CLIP_HOLDOFF + 2 * CAPTURE_BEATS + 2 * SETTLE,
+        script.wait(REG_DISCARD["clip"], 0xFFFFFFFF, count, 2 * CLIP_HOLDOFF + 2 * CAPTURE_BEATS + 2 * SETTLE,
                     label=("all", f"discard{count}"))
     end_single(script, "all")
 
     # First try clipped, the retry clean
     script.write(REG_RETRY, retry_word(DEFAULT_TRIES, RECOVER_HOLDOFF))
     start_single(script, "recover", CLIP_CHAIN, RECOVER_START)
-    script.wait(0x088, 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE, label=("recover", "discard1"))
+    script.wait(REG_DISCARD["clip"], 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE, label=("recover", "discard1"))
     stop_after_capture(script, "recover")
     lc.read_memory(script, CLIP_CHAIN, lc.MEM_Y, 3 * CAPTURE_BEATS, "recover")
+
+    start_single(script, "dropout", CLIP_CHAIN, DROPOUT_START)
+    script.wait(REG_DISCARD["obs"], 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE,
+                label=("dropout", "discard1"))
+    stop_after_capture(script, "dropout")
     return script
 
 
@@ -346,6 +364,15 @@ def check_clip_case(groups, check, folder):
     discard = group["cycles"]["discard1"]
     check("recover/discard_in_burst", discard <= BURST_END + CAPTURE_BEATS + 8 * POLL,
           f"discard in cycle {discard}, burst ends in cycle {BURST_END}")
+
+    group = groups["dropout"]
+    regs = group["regs"]
+    check_outcome(check, "dropout", regs, CLIP_CHAIN, 0, {"obs": 1}, iter_cycles=None)
+    check("dropout/stopped_in_align", regs["align"] & 0xF == SEQ_STEP_ALIGN,
+          f"SEQ_STATUS {regs['align']:08x}")
+    discard = group["cycles"]["discard1"]
+    check("dropout/discard_time", DROPOUT_AT <= discard <= DROPOUT_START + SETTLE + CAPTURE_BEATS
+          + 8 * POLL, f"discard seen in cycle {discard}, tvalid low from cycle {DROPOUT_AT}")
 
 
 # Case 3: loop delay of 255.5 samples
@@ -464,7 +491,7 @@ def tdd_script():
     for index, start in enumerate(TDD_STARTS):
         tag = f"gap{index}"
         start_single(script, tag, TDD_EDGE_CHAIN, start)
-        script.wait(0x080, 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE, label=(tag, "discard1"))
+        script.wait(REG_DISCARD["tdd"], 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE, label=(tag, "discard1"))
         stop_after_capture(script, tag)
         lc.read_memory(script, TDD_EDGE_CHAIN, lc.MEM_Z, 3 * CAPTURE_BEATS, tag)
     return script
@@ -511,9 +538,11 @@ def check_tdd_case(groups, check, folder):
 CASES = {
     "corner_singular": dict(script=singular_script, check=check_singular_case,
                             stimulus=singular_stimulus, plusargs=[]),
-    "corner_clipped": dict(script=clip_script, check=check_clip_case, stimulus=loop.stimulus,
-                           plusargs=[f"+orx_burst_db={BURST_DB}", f"+orx_burst_start={BURST_START}",
-                                     f"+orx_burst_cycles={BURST_END - BURST_START}"]),
+    "corner_feedback": dict(script=clip_script, check=check_clip_case, stimulus=loop.stimulus,
+                            plusargs=[f"+orx_burst_db={BURST_DB}", f"+orx_burst_start={BURST_START}",
+                                      f"+orx_burst_cycles={BURST_END - BURST_START}",
+                                      f"+orx_dropout_start={DROPOUT_AT}",
+                                      f"+orx_dropout_cycles={DROPOUT_CYCLES}"]),
     "corner_delay_255": dict(script=delay_script, check=check_delay_case, stimulus=loop.stimulus,
                              plusargs=[f"+orx_delay={DELAY_ORX}", f"+orx_frac={DELAY_FRAC}"]),
     "corner_tdd_capture": dict(script=tdd_script, check=check_tdd_case, stimulus=tdd_stimulus,
