@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Closed-loop corner cases of the adaptation engine: skips, retries, pivot failure, longest delay."""
+"""Closed-loop corner cases of the adaptation engine: skips, retries, pivot failure, delay."""
 import argparse
 import bisect
 import fcntl
@@ -254,11 +254,13 @@ def check_singular_case(groups, check, folder):
     z = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Z], 3), 16, 32)
     y = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Y], 3), 14, 28)
     fail = am.peak_and_fraction(am.xcorr(*am.envelopes(z, y)), lc.ALIGN_RATIO)[4]
-    check(f"{tag}/capture_zero", not z.any() and y.any(), f"{np.count_nonzero(z)} z samples non-zero")
+    check(f"{tag}/capture_zero", not z.any() and y.any(),
+          f"{np.count_nonzero(z)} z samples non-zero")
     check(f"{tag}/model_align_fails", fail)
     check_outcome(check, tag, group["regs"], ZERO_CHAIN, ALIGN_FAIL if fail else ITER_DONE, {},
                   cycles)
-    check_coefficients(check, tag, group["words"][lc.MEM_CURRENT], singular_coefficients(ZERO_CHAIN))
+    check_coefficients(check, tag, group["words"][lc.MEM_CURRENT],
+                       singular_coefficients(ZERO_CHAIN))
     check(f"{tag}/act_status", group["regs"]["act_status"] & 0xF == 0xD,
           f"ACT_STATUS {group['regs']['act_status']:x}")
 
@@ -321,14 +323,16 @@ def clip_script():
     # Every try clipped
     start_single(script, "all", CLIP_CHAIN, CLIP_START)
     for count in range(1, CLIP_TRIES + 1):
-        script.wait(REG_DISCARD["clip"], 0xFFFFFFFF, count, 2 * CLIP_HOLDOFF + 2 * CAPTURE_BEATS + 2 * SETTLE,
+        timeout = 2 * CLIP_HOLDOFF + 2 * CAPTURE_BEATS + 2 * SETTLE
+        script.wait(REG_DISCARD["clip"], 0xFFFFFFFF, count, timeout,
                     label=("all", f"discard{count}"))
     end_single(script, "all")
 
     # First try clipped, the retry clean
     script.write(REG_RETRY, retry_word(DEFAULT_TRIES, RECOVER_HOLDOFF))
     start_single(script, "recover", CLIP_CHAIN, RECOVER_START)
-    script.wait(REG_DISCARD["clip"], 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE, label=("recover", "discard1"))
+    script.wait(REG_DISCARD["clip"], 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE,
+                label=("recover", "discard1"))
     stop_after_capture(script, "recover")
     lc.read_memory(script, CLIP_CHAIN, lc.MEM_Y, 3 * CAPTURE_BEATS, "recover")
 
@@ -371,8 +375,9 @@ def check_clip_case(groups, check, folder):
     check("dropout/stopped_in_align", regs["align"] & 0xF == SEQ_STEP_ALIGN,
           f"SEQ_STATUS {regs['align']:08x}")
     discard = group["cycles"]["discard1"]
-    check("dropout/discard_time", DROPOUT_AT <= discard <= DROPOUT_START + SETTLE + CAPTURE_BEATS
-          + 8 * POLL, f"discard seen in cycle {discard}, tvalid low from cycle {DROPOUT_AT}")
+    latest = DROPOUT_START + SETTLE + CAPTURE_BEATS + 8 * POLL
+    check("dropout/discard_time", DROPOUT_AT <= discard <= latest,
+          f"discard seen in cycle {discard}, tvalid low from cycle {DROPOUT_AT}")
 
 
 # Case 3: loop delay of 255.5 samples
@@ -409,7 +414,8 @@ def delay_script():
         tag = f"iter{index}"
         script.wait(sm.REG_IRQ_STATUS, ENGINE_BITS, 0, lc.ITER_TIMEOUT, not_equal=True,
                     label=(tag, "event"))
-        for name, addr in (("irq", sm.REG_IRQ_STATUS), ("align_delay", lc.ALIGN_REGS["align_delay"]),
+        for name, addr in (("irq", sm.REG_IRQ_STATUS),
+                           ("align_delay", lc.ALIGN_REGS["align_delay"]),
                            ("iter_cycles", loop.REG_ITER_CYCLES)):
             script.read(addr, label=(tag, name))
         script.write(sm.REG_IRQ_STATUS, ENGINE_BITS)
@@ -491,7 +497,8 @@ def tdd_script():
     for index, start in enumerate(TDD_STARTS):
         tag = f"gap{index}"
         start_single(script, tag, TDD_EDGE_CHAIN, start)
-        script.wait(REG_DISCARD["tdd"], 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE, label=(tag, "discard1"))
+        script.wait(REG_DISCARD["tdd"], 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE,
+                    label=(tag, "discard1"))
         stop_after_capture(script, tag)
         lc.read_memory(script, TDD_EDGE_CHAIN, lc.MEM_Z, 3 * CAPTURE_BEATS, tag)
     return script
@@ -539,7 +546,8 @@ CASES = {
     "corner_singular": dict(script=singular_script, check=check_singular_case,
                             stimulus=singular_stimulus, plusargs=[]),
     "corner_feedback": dict(script=clip_script, check=check_clip_case, stimulus=loop.stimulus,
-                            plusargs=[f"+orx_burst_db={BURST_DB}", f"+orx_burst_start={BURST_START}",
+                            plusargs=[f"+orx_burst_db={BURST_DB}",
+                                      f"+orx_burst_start={BURST_START}",
                                       f"+orx_burst_cycles={BURST_END - BURST_START}",
                                       f"+orx_dropout_start={DROPOUT_AT}",
                                       f"+orx_dropout_cycles={DROPOUT_CYCLES}"]),
