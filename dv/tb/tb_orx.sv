@@ -33,6 +33,7 @@ module tb_orx #(
   real         burst_db;
   longint      burst_start, burst_cycles;
   longint      dropout_start, dropout_cycles;
+  longint      rail_start, rail_cycles, rail_every;
   real         fir         [TAPS];
   real         gain_re, gain_im, sigma, burst_gain;
 
@@ -62,6 +63,9 @@ module tb_orx #(
     burst_cycles = 0;
     dropout_start = 0;
     dropout_cycles = 0;
+    rail_start = 0;
+    rail_cycles = 0;
+    rail_every = 0;
     void'($value$plusargs("orx_delay=%d", delay));
     void'($value$plusargs("orx_frac=%f", frac));
     void'($value$plusargs("orx_gain_db=%f", gain_db));
@@ -75,6 +79,9 @@ module tb_orx #(
     void'($value$plusargs("orx_burst_cycles=%d", burst_cycles));
     void'($value$plusargs("orx_dropout_start=%d", dropout_start));
     void'($value$plusargs("orx_dropout_cycles=%d", dropout_cycles));
+    void'($value$plusargs("orx_rail_start=%d", rail_start));
+    void'($value$plusargs("orx_rail_cycles=%d", rail_cycles));
+    void'($value$plusargs("orx_rail_every=%d", rail_every));
     if (delay < CENTRE || delay > MAX_DELAY) $fatal(1, "tb_orx: delay %0d out of range", delay);
     if (frac < 0.0 || frac >= 1.0) $fatal(1, "tb_orx: fraction %f out of range", frac);
     if (seed == 0) $fatal(1, "tb_orx: seed must be non-zero");
@@ -152,12 +159,19 @@ module tb_orx #(
     end else begin
       logic [31:0] state;
       logic        all_valid;
+      logic        rail;
+      longint      since;
       real         scale;
       state = rng;
 
       // Extra gain ahead of the ADC inside the burst window, to drive it into clipping
       scale = ADC_SCALE;
       if (cycle >= burst_start && cycle - burst_start < burst_cycles) scale = ADC_SCALE * burst_gain;
+
+      // I held at the positive rail for an exact number of clipped samples
+      since = cycle - rail_start;
+      if (rail_every > 0) since = since % rail_every;
+      rail = cycle >= rail_start && since < rail_cycles;
 
       all_valid = 1'b1;
       for (int lane = 0; lane < 3; lane++) begin
@@ -170,7 +184,8 @@ module tb_orx #(
         end
         ni = gauss(state);
         nq = gauss(state);
-        tdata[32*lane+:16] <= adc(((gain_re * fi - gain_im * fq) + ni) * scale + dc_i);
+        tdata[32*lane+:16] <= rail ? 16'd8191
+                                   : adc(((gain_re * fi - gain_im * fq) + ni) * scale + dc_i);
         tdata[32*lane+16+:16] <= adc(((gain_re * fq + gain_im * fi) + nq) * scale + dc_q);
         all_valid &= sample_valid(delay + 2 - lane);
       end

@@ -25,6 +25,7 @@ POLL = 16
 
 # Registers beyond those of loop.py and loop_cases.py
 REG_RETRY = 0x050
+REG_CLIP_MAX = 0x054
 REG_LOW_POWER = 0x058
 DISCARDS = (("tdd", 0x080), ("obs", 0x084), ("clip", 0x088), ("lowpwr", 0x08C))
 REG_DISCARD = dict(DISCARDS)
@@ -542,6 +543,96 @@ def check_tdd_case(groups, check, folder):
               f"kept capture from DAC cycle {cycle}, discard seen in cycle {discard}")
 
 
+# Case 5: the low-power and clipping rules at their limits
+
+POWER_CHAIN, RAIL_CHAIN = 0, 1
+POWER_LEVEL = (1000, 300)
+CAPTURE_SAMPLES = 3 * CAPTURE_BEATS
+LOW_POWER_SHIFT = 13
+RAIL_STARTS = (2 * PERIOD + 4096, 4 * PERIOD + 4096)
+RAIL_AT = SETTLE + 1200
+RAIL_CYCLES = 6
+
+
+def edges_stimulus(chain):
+    beats, valid = loop.stimulus(chain)
+    if chain == POWER_CHAIN:
+        beats = np.zeros_like(beats)
+        beats[...] = POWER_LEVEL
+    return beats, valid
+
+
+def edges_coefficients(chain):
+    return lc.coefficients(lc.RESET_TAPS, 40 + chain)
+
+
+def power_rule():
+    """Per-sample |z|^2 of the constant drive and the rule value of a main capture."""
+    beats, _ = edges_stimulus(POWER_CHAIN)
+    x = loop.model_drive(beats)
+    z = lc.periodic_actuator(x, *lc.chain_tables(edges_coefficients(POWER_CHAIN),
+                                                 lc.RESET_TAPS, 0))
+    power = z[..., 0] ** 2 + z[..., 1] ** 2
+    if np.any(power != power.flat[0]):
+        raise ValueError("the actuator output of the constant drive is not constant")
+    return int(power.flat[0]), (CAPTURE_SAMPLES * int(power.flat[0])) >> LOW_POWER_SHIFT
+
+
+def edges_script():
+    script = base_script()
+    for chain in (POWER_CHAIN, RAIL_CHAIN):
+        lc.prepare_chain(script, chain, lc.RESET_TAPS, 0, edges_coefficients(chain))
+
+    # Mean power exactly at LOW_POWER is kept, one below it is discarded
+    _, rule = power_rule()
+    for tag, limit in (("power_at", rule), ("power_above", rule + 1)):
+        script.write(REG_LOW_POWER, limit)
+        start_single(script, tag, POWER_CHAIN)
+        end_single(script, tag)
+        if tag == "power_at":
+            lc.read_memory(script, POWER_CHAIN, lc.MEM_Z, 3 * CAPTURE_BEATS, tag)
+            lc.read_memory(script, POWER_CHAIN, lc.MEM_Y, 3 * CAPTURE_BEATS, tag)
+    script.write(REG_LOW_POWER, 0x00100000)
+
+    # Exactly 3 * RAIL_CYCLES clipped samples: kept at that CLIP_MAX, discarded one below
+    for tag, start, clip_max in (("rail_at", RAIL_STARTS[0], 3 * RAIL_CYCLES),
+                                 ("rail_above", RAIL_STARTS[1], 3 * RAIL_CYCLES - 1)):
+        script.write(REG_CLIP_MAX, clip_max)
+        start_single(script, tag, RAIL_CHAIN, start)
+        stop_after_capture(script, tag)
+        lc.read_memory(script, RAIL_CHAIN, lc.MEM_Y, 3 * CAPTURE_BEATS, tag)
+    return script
+
+
+def rail_samples(words):
+    y = lc.decode_samples(lc.join_words(words, 3), 14, 28)
+    return int(np.sum(np.isin(y.real, (-8192, 8191)) | np.isin(y.imag, (-8192, 8191))))
+
+
+def check_edges_case(groups, check, folder):
+    power, rule = power_rule()
+    group = groups["power_at"]
+    z = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Z], 3), 16, 32)
+    y = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Y], 3), 14, 28)
+    got = int(np.sum(z.real ** 2 + z.imag ** 2)) >> LOW_POWER_SHIFT
+    check("power_at/capture", got == rule, f"capture gives {got}, model {rule} (|z|^2 {power})")
+    fail = am.peak_and_fraction(am.xcorr(*am.envelopes(z, y)), lc.ALIGN_RATIO)[4]
+    check_outcome(check, "power_at", group["regs"], POWER_CHAIN,
+                  ALIGN_FAIL if fail else ITER_DONE, {})
+    check_outcome(check, "power_above", groups["power_above"]["regs"], POWER_CHAIN, SKIPPED,
+                  {"lowpwr": DEFAULT_TRIES}, skipped=True)
+
+    group = groups["rail_at"]
+    rails = rail_samples(group["words"][lc.MEM_Y])
+    check("rail_at/capture", rails == 3 * RAIL_CYCLES, f"{rails} samples at a rail in the capture")
+    check_outcome(check, "rail_at", group["regs"], RAIL_CHAIN, 0, {}, iter_cycles=None)
+    group = groups["rail_above"]
+    rails = rail_samples(group["words"][lc.MEM_Y])
+    check_outcome(check, "rail_above", group["regs"], RAIL_CHAIN, 0, {"clip": 1},
+                  iter_cycles=None)
+    check("rail_above/retry_clean", rails == 0, f"{rails} samples at a rail in the kept capture")
+
+
 CASES = {
     "corner_singular": dict(script=singular_script, check=check_singular_case,
                             stimulus=singular_stimulus, plusargs=[]),
@@ -555,6 +646,11 @@ CASES = {
                              plusargs=[f"+orx_delay={DELAY_ORX}", f"+orx_frac={DELAY_FRAC}"]),
     "corner_tdd_capture": dict(script=tdd_script, check=check_tdd_case, stimulus=tdd_stimulus,
                                plusargs=[]),
+    "corner_rule_edges": dict(script=edges_script, check=check_edges_case,
+                              stimulus=edges_stimulus,
+                              plusargs=[f"+orx_rail_start={RAIL_STARTS[0] + RAIL_AT}",
+                                        f"+orx_rail_cycles={RAIL_CYCLES}",
+                                        f"+orx_rail_every={RAIL_STARTS[1] - RAIL_STARTS[0]}"]),
 }
 
 
