@@ -271,11 +271,13 @@ The receiver can be overdriven for a window of cycles, so that the ADC clips
 in some captures and not in others. Inside the window the signal, noise and
 DC are scaled by the burst gain ahead of the rounding and the clipping to
 -8192 .. 8191. A second window holds ``tvalid`` low whatever the PA valid
-flags say, for the observation discard rule. Both windows count cycles from
-the first cycle with ``rst_n`` high, which is also the value of
-``BEAT_COUNT`` in that cycle, and a beat computed in cycle ``c`` is on
-``tdata`` in cycle ``c + 1``. With the default window lengths of zero the
-receiver output is exactly as before. The NumPy twin has neither window.
+flags say, for the observation discard rule. A third window holds I of every
+sample at 8191, which gives an exact count of clipped samples, and can
+repeat with a period. The windows count cycles from the first cycle with
+``rst_n`` high, which is also the value of ``BEAT_COUNT`` in that cycle, and
+a beat computed in cycle ``c`` is on ``tdata`` in cycle ``c + 1``. With the
+default window lengths of zero the receiver output is exactly as before. The
+NumPy twin has none of the windows.
 
 .. list-table::
    :header-rows: 1
@@ -298,6 +300,15 @@ receiver output is exactly as before. The NumPy twin has neither window.
    * - ``+orx_dropout_cycles=``
      - 0
      - Cycles with ``tvalid`` held low
+   * - ``+orx_rail_start=``
+     - 0
+     - First cycle with I held at 8191
+   * - ``+orx_rail_cycles=``
+     - 0
+     - Cycles with I held at 8191, three samples each
+   * - ``+orx_rail_every=``
+     - 0
+     - Repeat period of the rail window in cycles, 0 for once
 
 The corner cases get the other conditions they need from the existing
 controls. The longest loop delay of 255.5 samples is ``+orx_delay=249`` with

@@ -192,6 +192,17 @@ matched against the ``irq`` pin.
        when the capture starts: one TDD discard each, a retry one hold-off
        later, and a kept ``z`` buffer equal to the model output over valid
        beats
+   * - ``corner_rule_edges``
+     - a constant drive whose capture mean is exactly ``LOW_POWER`` is kept
+       and is skipped with ``LOW_POWER`` one higher, and a capture with
+       exactly 18 samples at a rail is kept with ``CLIP_MAX`` at 18 and
+       discarded with 17
+   * - ``corner_verify_discard``
+     - ``LOW_POWER`` raised during generate and again during the commit, so
+       that the verify capture before and then after the commit is
+       discarded on every try: ``ROLLBACK`` and ``ITER_DONE``, the
+       coefficients and the active bank as before the iteration, and the
+       actuator output of the original tables
    * - ``dir_tdd_pulse_edges``
      - a top-level case: TDD gaps of 1, 3 and 8 beats with their edges at
        every offset from 24 beats before to 24 beats after an isolated
@@ -204,3 +215,8 @@ rule off, every lag of its correlation is zero, so the peak is taken at lag
 low-level capture. Its aligned samples stay below about 800 counts, so
 ``a2·a`` and ``ỹ·a2`` round to zero and every column of orders 2 and 3 is
 empty, while the envelopes still carry enough for the delay search.
+
+The specification does not say whether a verify capture that is discarded
+on every try also marks the chain skipped. The engine raises ``SKIPPED`` and
+sets the skip bit along with ``ROLLBACK``, and ``corner_verify_discard``
+accepts either.

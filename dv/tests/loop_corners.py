@@ -95,9 +95,12 @@ def engine_names(bits):
     return " ".join(n for k, n in enumerate(loop.IRQ_NAMES) if (bits >> (16 + k)) & 1) or "none"
 
 
-def check_outcome(check, tag, regs, chain, irq, discards, iter_cycles=0, skipped=None):
+def check_outcome(check, tag, regs, chain, irq, discards, iter_cycles=0, skipped=None,
+                  either=0):
+    """Engine status bits, discard counts and ITER_CYCLES; bits in either may go both ways."""
     got = regs["irq"] & ENGINE_BITS
-    check(f"{tag}/irq", got == irq, f"got {engine_names(got)}, want {engine_names(irq)}")
+    check(f"{tag}/irq", got & ~either == irq, f"got {engine_names(got)}, want {engine_names(irq)}"
+          + (f" (and maybe {engine_names(either)})" if either else ""))
     counts = {name: regs[name] for name, _ in DISCARDS}
     want = {name: discards.get(name, 0) for name, _ in DISCARDS}
     check(f"{tag}/discards", counts == want, f"got {counts}, want {want}")
@@ -633,6 +636,63 @@ def check_edges_case(groups, check, folder):
     check("rail_above/retry_clean", rails == 0, f"{rails} samples at a rail in the kept capture")
 
 
+# Case 6: verify captures that are discarded on every try
+
+VERIFY_CHAIN = 2
+REG_COMMIT_LEAD = 0x074
+SEQ_STEP_GENERATE, SEQ_STEP_COMMIT = 6, 8
+LOW_POWER_RESET = 0x00100000
+# Both verify captures hold far less than this mean power
+LOW_POWER_NONE = 0xFFFFFFFF
+VERIFY_DUMP = 4096
+# Raised during generate, the verify capture before the commit fails. Raised
+# during the commit, the one after it fails. The commit step is made as long
+# as it can be so that the 16-cycle polls cannot miss it.
+VERIFY_RUNS = (("before", SEQ_STEP_GENERATE), ("after", SEQ_STEP_COMMIT))
+
+
+def verify_coefficients():
+    return lc.coefficients(lc.RESET_TAPS, 50)
+
+
+def verify_script():
+    script = base_script()
+    lc.prepare_chain(script, VERIFY_CHAIN, lc.RESET_TAPS, 0, verify_coefficients())
+    script.write(REG_COMMIT_LEAD, 256)
+    status = sm.chain_addr(VERIFY_CHAIN, sm.REG_ACT_STATUS)
+    for tag, step in VERIFY_RUNS:
+        script.write(REG_LOW_POWER, LOW_POWER_RESET)
+        start_single(script, tag, VERIFY_CHAIN)
+        script.wait(loop.REG_SEQ_STATUS, 0xF, step, lc.ITER_TIMEOUT, label=(tag, "step"))
+        script.write(REG_LOW_POWER, LOW_POWER_NONE)
+        end_single(script, tag)
+        script.wait(status, 0x2, 0, 2000, label=(tag, "settled"))
+        script.read(status, label=(tag, "act_status"))
+        read_coefficients(script, VERIFY_CHAIN, tag)
+        script.at(script.cycle + 2 * sm.DP_LAT)
+        script.dump(VERIFY_DUMP, 1 << VERIFY_CHAIN)
+    return script
+
+
+def check_verify_case(groups, check, folder):
+    windows = loop.read_dumps(folder)
+    check("dump_windows", len(windows) == 2 and all(w["complete"] for w in windows))
+    beats, _ = loop.stimulus(VERIFY_CHAIN)
+    for (tag, step), window in zip(VERIFY_RUNS, windows):
+        group = groups[tag]
+        regs = group["regs"]
+        check(f"{tag}/step_seen", regs["step"] & 0xF == step, f"SEQ_STATUS {regs['step']:08x}")
+
+        # A failed verify capture rolls the commit back and the iteration still counts.
+        # Whether the last try also marks the chain skipped is left open by the spec.
+        check_outcome(check, tag, regs, VERIFY_CHAIN, ITER_DONE | ROLLBACK,
+                      {"lowpwr": DEFAULT_TRIES}, iter_cycles=None, either=SKIPPED)
+        check(f"{tag}/bank_restored", regs["act_status"] & 0xF == 0xD,
+              f"ACT_STATUS {regs['act_status']:x}")
+        check_coefficients(check, tag, group["words"][lc.MEM_CURRENT], verify_coefficients())
+        dump_matches_tables(check, tag, window, VERIFY_CHAIN, beats, verify_coefficients())
+
+
 CASES = {
     "corner_singular": dict(script=singular_script, check=check_singular_case,
                             stimulus=singular_stimulus, plusargs=[]),
@@ -651,6 +711,8 @@ CASES = {
                               plusargs=[f"+orx_rail_start={RAIL_STARTS[0] + RAIL_AT}",
                                         f"+orx_rail_cycles={RAIL_CYCLES}",
                                         f"+orx_rail_every={RAIL_STARTS[1] - RAIL_STARTS[0]}"]),
+    "corner_verify_discard": dict(script=verify_script, check=check_verify_case,
+                                  stimulus=loop.stimulus, plusargs=[]),
 }
 
 
