@@ -187,6 +187,11 @@ matched against the ``irq`` pin.
        against the model on the read-back buffers and within 0.1 sample of
        the set delay in every iteration, exact accumulators, and the ACLR
        target of ``loop_adapt`` after four iterations of one chain
+   * - ``corner_delay_256``, ``corner_delay_257``
+     - loop delays of 256.3 and 256.6 samples: the peak at lag 256 gives a
+       ``D_int`` of 256 and the peak at lag 257 is at the end of the
+       search, and both end in ``ALIGN_FAIL``, as the model predicts from
+       the read-back buffers, with the coefficients and banks unchanged
    * - ``corner_tdd_capture``
      - a 40-beat TDD gap inside a capture and a gap that is still running
        when the capture starts: one TDD discard each, a retry one hold-off

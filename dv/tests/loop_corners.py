@@ -475,6 +475,42 @@ def check_delay_case(groups, check, folder):
               f"{DELAY_ITERATIONS} iterations")
 
 
+# Just beyond the longest delay the alignment fails, by D_int 256 or by the peak at lag 257
+
+BEYOND_ORX = 250
+BEYOND_FRACS = {"corner_delay_256": 0.3, "corner_delay_257": 0.6}
+
+
+def beyond_script():
+    script = base_script()
+    lc.prepare_chain(script, DELAY_CHAIN, lc.RESET_TAPS, 0, delay_coefficients())
+    start_single(script, "beyond", DELAY_CHAIN, PERIOD + 4096)
+    end_single(script, "beyond")
+    for name, addr in lc.ALIGN_REGS.items():
+        script.read(addr, label=("beyond", name))
+    read_coefficients(script, DELAY_CHAIN, "beyond")
+    lc.read_memory(script, DELAY_CHAIN, lc.MEM_Z, 3 * CAPTURE_BEATS, "beyond")
+    lc.read_memory(script, DELAY_CHAIN, lc.MEM_Y, 3 * CAPTURE_BEATS, "beyond")
+    script.read(sm.chain_addr(DELAY_CHAIN, sm.REG_ACT_STATUS), label=("beyond", "act_status"))
+    return script
+
+
+def check_beyond_case(groups, check, folder):
+    group = groups["beyond"]
+    frac = BEYOND_FRACS[os.path.basename(folder)]
+    z = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Z], 3), 16, 32)
+    y = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Y], 3), 14, 28)
+    peak, _, d_int, _, fail = am.peak_and_fraction(am.xcorr(*am.envelopes(z, y)), lc.ALIGN_RATIO)
+    total = lc.ORX_REGISTERS + BEYOND_ORX + frac
+    check("beyond/model_align_fails", fail,
+          f"model peak at lag {peak}, D_int {d_int}, set delay {total:.2f}")
+    check_outcome(check, "beyond", group["regs"], DELAY_CHAIN, ALIGN_FAIL if fail else ITER_DONE,
+                  {})
+    check_coefficients(check, "beyond", group["words"][lc.MEM_CURRENT], delay_coefficients())
+    check("beyond/act_status", group["regs"]["act_status"] & 0xF == 0xD,
+          f"ACT_STATUS {group['regs']['act_status']:x}")
+
+
 # Case 4: TDD transmit-off edges inside a capture
 
 TDD_EDGE_CHAIN = 1
@@ -714,6 +750,10 @@ CASES = {
     "corner_verify_discard": dict(script=verify_script, check=check_verify_case,
                                   stimulus=loop.stimulus, plusargs=[]),
 }
+
+CASES.update({name: dict(script=beyond_script, check=check_beyond_case, stimulus=loop.stimulus,
+                         plusargs=[f"+orx_delay={BEYOND_ORX}", f"+orx_frac={frac}"])
+              for name, frac in BEYOND_FRACS.items()})
 
 
 # Build and run
