@@ -27,6 +27,7 @@ POLL = 16
 REG_RETRY = 0x050
 REG_CLIP_MAX = 0x054
 REG_LOW_POWER = 0x058
+LOW_POWER_RESET = 0x00100000
 DISCARDS = (("tdd", 0x080), ("obs", 0x084), ("clip", 0x088), ("lowpwr", 0x08C))
 REG_DISCARD = dict(DISCARDS)
 SEQ_STEP_ALIGN = 3
@@ -631,7 +632,7 @@ def edges_script():
         if tag == "power_at":
             lc.read_memory(script, POWER_CHAIN, lc.MEM_Z, 3 * CAPTURE_BEATS, tag)
             lc.read_memory(script, POWER_CHAIN, lc.MEM_Y, 3 * CAPTURE_BEATS, tag)
-    script.write(REG_LOW_POWER, 0x00100000)
+    script.write(REG_LOW_POWER, LOW_POWER_RESET)
 
     # Exactly 3 * RAIL_CYCLES clipped samples: kept at that CLIP_MAX, discarded one below
     for tag, start, clip_max in (("rail_at", RAIL_STARTS[0], 3 * RAIL_CYCLES),
@@ -677,7 +678,6 @@ def check_edges_case(groups, check, folder):
 VERIFY_CHAIN = 2
 REG_COMMIT_LEAD = 0x074
 SEQ_STEP_GENERATE, SEQ_STEP_COMMIT = 6, 8
-LOW_POWER_RESET = 0x00100000
 # Both verify captures hold far less than this mean power
 LOW_POWER_NONE = 0xFFFFFFFF
 VERIFY_DUMP = 4096
