@@ -174,11 +174,15 @@ matched against the ``irq`` pin.
        capture is aligned and accumulated bit for bit and ends in
        ``PIVOT_FAIL``, and the TDD capture is still skipped. The
        coefficients read back as written, and both banks of the low-level
-       chain still give the actuator output of the tables written.
+       chain still give the actuator output of the tables written. In
+       continuous mode the sequencer moves past the skipped TDD chain to a
+       finished iteration on the next one, and the skip field names only
+       the TDD chain.
    * - ``corner_feedback``
      - the receiver overdriven by 10 dB: four tries, discarded for clipping
-       one hold-off plus one capture apart, then skipped. In a second
-       iteration only the first try clips, and the retry is kept with no
+       one hold-off plus one capture apart, then skipped, and a single try
+       when ``RETRY`` holds zero tries. In another iteration only the first
+       try clips, and the retry is kept with no
        feedback sample at a rail. In a third, ``s_axis_obs_tvalid`` drops
        for 20 cycles inside the first capture, which is discarded for the
        observation reason and retried.

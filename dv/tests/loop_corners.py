@@ -235,6 +235,21 @@ def singular_script():
     script.read(status, label=("swap", "act_status"))
     script.at(script.cycle + 2 * sm.DP_LAT)
     script.dump(SINGULAR_DUMP, 1 << LOW_CHAIN)
+
+    # Continuous mode moves on past the skipped chain
+    script.write(REG_LOW_POWER, LOW_POWER_RESET)
+    script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
+    script.write(loop.REG_SEQ_CTRL, loop.SEQ_CONTINUOUS | ((1 << TDD_CHAIN | 1 << FULL_CHAIN) << 8))
+    script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
+    for index in range(2):
+        tag = f"round{index}"
+        script.wait(sm.REG_IRQ_STATUS, ENGINE_BITS, 0, lc.ITER_TIMEOUT, not_equal=True,
+                    label=(tag, "event"))
+        script.read(sm.REG_IRQ_STATUS, label=(tag, "irq"))
+        script.read(loop.REG_SEQ_STATUS, label=(tag, "status"))
+        script.write(sm.REG_IRQ_STATUS, ENGINE_BITS)
+    script.write(loop.REG_SEQ_CMD, loop.SEQ_STOP)
+    script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.STEP_TIMEOUT, label=("round", "idle"))
     return script
 
 
@@ -300,6 +315,16 @@ def check_singular_case(groups, check, folder):
     for window, bank in zip(windows, ("bank1", "bank0")):
         dump_matches_tables(check, bank, window, LOW_CHAIN, beats, singular_coefficients(LOW_CHAIN))
 
+    # One skip and one finished iteration make a round, whichever comes first
+    rounds = [groups[f"round{index}"]["regs"] for index in range(2)]
+    events = sorted(engine_names(regs["irq"] & ENGINE_BITS) for regs in rounds)
+    check("round/events", events in (["ITER_DONE", "SKIPPED"], ["ITER_DONE ROLLBACK", "SKIPPED"]),
+          f"events {events}")
+    fields = [(regs["status"] >> 16) & 0xF for regs in rounds]
+    check("round/skipped_field", fields[-1] == 1 << TDD_CHAIN
+          and not any(field >> FULL_CHAIN & 1 for field in fields),
+          f"SEQ_STATUS[19:16] {[f'{field:x}' for field in fields]}")
+
 
 # Case 2: clipped and missing feedback
 
@@ -307,6 +332,7 @@ CLIP_CHAIN = 0
 CLIP_TRIES = 4
 CLIP_HOLDOFF = 5000
 CLIP_START = PERIOD + 4096
+ONCE_START = CLIP_START + PERIOD // 2
 RECOVER_START = CLIP_START + PERIOD
 RECOVER_HOLDOFF = 2000
 # The receiver is overdriven from just before the first start until 1,200 beats
@@ -332,6 +358,11 @@ def clip_script():
         script.wait(REG_DISCARD["clip"], 0xFFFFFFFF, count, timeout,
                     label=("all", f"discard{count}"))
     end_single(script, "all")
+
+    # A try count of zero gives one try
+    script.write(REG_RETRY, retry_word(0, CLIP_HOLDOFF))
+    start_single(script, "once", CLIP_CHAIN, ONCE_START)
+    end_single(script, "once")
 
     # First try clipped, the retry clean
     script.write(REG_RETRY, retry_word(DEFAULT_TRIES, RECOVER_HOLDOFF))
@@ -361,6 +392,9 @@ def check_clip_case(groups, check, folder):
           f"cycles between discards {gaps.tolist()}, allowed {low} to {high}")
     check("all/first_try", times[0] - cycles["aligned"] <= SETTLE + CAPTURE_BEATS + 8 * POLL,
           f"first discard {times[0] - cycles['aligned']} cycles after the start")
+
+    check_outcome(check, "once", groups["once"]["regs"], CLIP_CHAIN, SKIPPED, {"clip": 1},
+                  skipped=True)
 
     group = groups["recover"]
     regs = group["regs"]
