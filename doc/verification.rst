@@ -183,7 +183,7 @@ matched against the ``irq`` pin.
        one hold-off plus one capture apart, then skipped, and a single try
        when ``RETRY`` holds zero tries. In another iteration only the first
        try clips, and the retry is kept with no
-       feedback sample at a rail. In a third, ``s_axis_obs_tvalid`` drops
+       feedback sample at a rail. In the last, ``s_axis_obs_tvalid`` drops
        for 20 cycles inside the first capture, which is discarded for the
        observation reason and retried.
    * - ``corner_delay_255``
