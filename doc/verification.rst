@@ -182,10 +182,10 @@ matched against the ``irq`` pin.
      - the receiver overdriven by 10 dB: four tries, discarded for clipping
        one hold-off plus one capture apart, then skipped, and a single try
        when ``RETRY`` holds zero tries. In another iteration only the first
-       try clips, and the retry is kept with no
-       feedback sample at a rail. In the last, ``s_axis_obs_tvalid`` drops
-       for 20 cycles inside the first capture, which is discarded for the
-       observation reason and retried.
+       try clips, and the retry is kept with no feedback sample at a rail.
+       In the last, ``s_axis_obs_tvalid`` drops for 20 cycles inside the
+       first capture, which is discarded for the observation reason and
+       retried.
    * - ``corner_delay_255``
      - a loop delay of 255.5 samples: integer delay and fraction exact
        against the model on the read-back buffers and within 0.1 sample of
