@@ -268,9 +268,9 @@ Receiver overdrive and dropout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The receiver can be overdriven for a window of cycles, so that the ADC clips
-in some captures and not in others. Inside the window the signal, noise and
-DC are scaled by the burst gain ahead of the rounding and the clipping to
--8192 .. 8191. A second window holds ``tvalid`` low whatever the PA valid
+in some captures and not in others. Inside the window the signal and the
+noise are scaled by the burst gain ahead of the DC offset, the rounding and
+the clipping to -8192 .. 8191. A second window holds ``tvalid`` low whatever the PA valid
 flags say, for the observation discard rule. A third window holds I of every
 sample at 8191, which gives an exact count of clipped samples, and can
 repeat with a period. The windows count cycles from the first cycle with
