@@ -252,6 +252,7 @@ SUITES = {
     "loop_access": [sys.executable, "dv/tests/loop_access.py", "--only", "engine_access_rules"],
     "loop_refused_read": [sys.executable, "dv/tests/loop_access.py", "--only",
                           "engine_refused_read"],
+    "loop_corners": [sys.executable, "dv/tests/loop_corners.py"],
 }
 
 
