@@ -1,5 +1,5 @@
 # RTL line, branch and cover-point coverage over the top-level, loop and unit tests
-JOBS ?= 2
+JOBS ?= $(shell n=$$(nproc); if [ $$n -gt 6 ]; then echo 6; else echo $$n; fi)
 
 .PHONY: coverage
 coverage:
