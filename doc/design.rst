@@ -323,11 +323,10 @@ has its own models of the macros for that build.
 Adaptation engine
 -----------------
 
-The adaptation engine is specified here as far as its rules touch the
-transmit datapath and the registers. Its units (capture and alignment,
-correlation engine, solver, table generator and sequencer) are not built
-yet, so the block today adapts only through tables that software writes and
-commits.
+This section gives the rules of the adaptation engine where they touch the
+transmit datapath and the registers. The adaptation description covers its
+units (capture and alignment, correlation engine, solver, table generator
+and sequencer) in full.
 
 Commit and capture
 ~~~~~~~~~~~~~~~~~~
