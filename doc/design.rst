@@ -324,9 +324,9 @@ Adaptation engine
 -----------------
 
 This section gives the rules of the adaptation engine where they touch the
-transmit datapath and the registers. The document "Seablite-DPD adaptation engine" covers its
-units (capture and alignment, correlation engine, solver, table generator
-and sequencer) in full.
+transmit datapath and the registers. The document "Seablite-DPD adaptation
+engine" covers its units (capture and alignment, correlation engine, solver,
+table generator and sequencer) in full.
 
 Commit and capture
 ~~~~~~~~~~~~~~~~~~
