@@ -8,6 +8,102 @@ model (``tb_pa``) from ``m_dac_data``, and one observation receiver model
 ``s_axis_obs``. Both models have NumPy twins in ``dv/model/sbd_pa.py`` that
 produce the same numbers, and ``dv/model/sbd_aclr.py`` measures the spectra.
 
+Top-level benches
+-----------------
+
+Two benches drive ``sbd_dpd`` at its ports. ``tb_top`` plays a case folder
+that ``dv/tests/run.py`` writes from the NumPy model and compares every
+output cycle, APB response and ``irq`` with it. ``tb_loop`` closes the loop
+through the PA and receiver models below and runs a script, and the Python
+side of each closed-loop case checks the reads and DAC dumps it logs. Both
+include ``dv/tb/tb_common.svh``, which holds the DUT instance, the APB
+driver, the command parser and the port checks, so both benches accept the
+same commands and apply the same reset and handshake rules.
+
+Case folder
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Bench
+     - Contents
+   * - ``meta.txt``
+     - both
+     - ``cycles N``, and for ``tb_loop`` also ``watchdog N``, the cycle at which the run is abandoned
+   * - ``cmds.txt``
+     - both
+     - commands, one a line, in the order they run
+   * - ``stim.hex``, ``expect.hex``
+     - ``tb_top``
+     - transmit beats and the model's ``m_dac_valid``, ``irq`` and DAC beats, one line a cycle
+   * - ``stim0.hex`` to ``stim3.hex``
+     - ``tb_loop``
+     - one stimulus period per chain, played in a loop from cycle 0
+   * - ``reads.txt``, ``dump.txt``
+     - ``tb_loop``
+     - written by the bench: every read and finished wait, and the dump windows
+
+Commands
+~~~~~~~~
+
+Addresses and data are hexadecimal, cycles and lengths decimal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Bench
+     - Effect
+   * - ``W cycle addr data strb slverr``
+     - both
+     - write with access phase in ``cycle``, ``pslverr`` compared
+   * - ``R cycle addr data mask slverr``
+     - both
+     - read, ``prdata`` compared under ``mask``, so a mask of 0 accepts any value
+   * - ``RST cycle length``
+     - both
+     - ``rst_n`` low for ``length`` cycles from ``cycle``
+   * - ``BOUND chain threshold``
+     - both
+     - count output samples above the CFR bound and compare the count with the last
+       ``CFR_RESID`` and ``CFR_DROP2`` reads at the end of the run
+   * - ``WAIT cycle addr mask value timeout``
+     - ``tb_loop``
+     - poll every 16 cycles until ``prdata & mask == value``, failing after ``timeout`` cycles
+   * - ``WAITNZ cycle addr mask timeout``
+     - ``tb_loop``
+     - as ``WAIT``, until ``prdata & mask`` is non-zero
+   * - ``DUMP cycle length chains``
+     - ``tb_loop``
+     - log the DAC beat and the PA outputs of the chains in the mask for ``length`` cycles
+
+APB commands start at cycle 1 and are at least two cycles apart, and the
+setup phase is driven in the cycle before the access. Commands run in file
+order. When a wait ends, every later command moves by the time it waited,
+so a reset or dump placed after a wait follows it. An access inside a reset
+is a mismatch, while an access whose setup phase falls in the first cycle
+after reset is allowed. For example, ``RST 500 8`` followed by ``R 509 0048
+00000000 ffffffff 0`` holds reset in cycles 500 to 507 and reads
+``SEQ_STATUS`` with its setup phase in cycle 508.
+
+In every cycle both benches check that ``tready`` is low in reset and in the
+first cycle after it and high otherwise, that ``pready`` is low in reset and
+that ``m_obs_sel`` is zero after reset. In reset ``tb_loop`` also checks that
+the outputs are cleared, which ``tb_top`` takes from the model. ``tb_top``
+reports up to ten mismatches and fails at the end of the run, and ``tb_loop``
+stops at the first one because its runs are long.
+
+Builds
+~~~~~~
+
+Every Verilator bench (top level, closed loop and units) is built by
+``verilator_build`` in ``dv/tests/run.py``. It rebuilds when the command
+changes or when an RTL file or any file in the dependency list that
+Verilator wrote for the last build is newer than the binary, so an edit of
+``tb_common.svh`` rebuilds both top-level benches.
+
 Power amplifier
 ---------------
 

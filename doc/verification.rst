@@ -133,6 +133,52 @@ observation receiver model of the testbench description around ``sbd_dpd``.
    * - ``commit_during_capture``
      - a software commit is held until the capture window has passed
 
+Loop control cases
+------------------
+
+The suite ``loop_control`` (``dv/tests/loop_control.py``) runs these cases
+on the closed-loop bench with the receiver noise off. They use chain 0 with
+near-identity coefficients whose tables are loaded in both banks. A stop is
+written within 18 cycles of the first poll that sees its step, and the
+shortest step (decide) lasts about 200 cycles, so every stop lands in the
+step it names. Each case reads the current, previous and pending
+coefficients back and compares the DAC beats of a dump with the actuator
+model of the tables of the old coefficients.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``control_stop_early``
+     - a stop in select, capture, align, correlate and solve (refinement
+       included) leaves the coefficients, the active bank and the DAC output
+       as they were
+   * - ``control_stop_late``
+     - a stop in generate or verify before discards the pending coefficients,
+       and a stop in commit or verify after rolls the commit back, with the
+       DAC output back on the old tables
+   * - ``control_stop_decide``
+     - a stop in decide, which comes after the commit, rolls it back as well
+       (run as the suite ``loop_stop_decide``)
+   * - ``control_mask_mode``
+     - a mask change during the capture of one chain applies at the next
+       selection, and idle mode written during an iteration lets it finish and
+       starts no other
+   * - ``control_rotations``
+     - all 16 lane rotations give the same alignment and accumulators, equal
+       bit for bit to the model of the capture
+   * - ``control_verify_discard``
+     - every verify-after capture below ``LOW_POWER`` rolls back with
+       ``ROLLBACK`` and ``ITER_DONE`` after exactly the ``RETRY`` tries
+   * - ``control_verify_error``
+     - CFR switched off in the commit step raises the verify error (which the
+       NumPy PA model confirms first), so the iteration rolls back, and the DAC
+       output before and after matches the model
+   * - ``control_reset``
+     - a reset in the correlate step returns the registers to their reset
+       values, and every chain passes its input through
+
 Planned tests
 -------------
 

@@ -247,6 +247,10 @@ SUITES = {
     "loop_baseline": [sys.executable, "dv/tests/loop.py", "baseline"],
     "loop_adapt": [sys.executable, "dv/tests/loop.py", "adapt"],
     "adapt_checks": [sys.executable, "dv/tests/loop_cases.py"],
+    "loop_control": [sys.executable, "dv/tests/loop_control.py",
+                     "--skip", "control_stop_decide"],
+    "loop_stop_decide": [sys.executable, "dv/tests/loop_control.py",
+                         "--only", "control_stop_decide"],
 }
 
 
