@@ -175,9 +175,10 @@ model of the tables of the old coefficients.
      - CFR switched off in the commit step raises the verify error (which the
        NumPy PA model confirms first), so the iteration rolls back, and the DAC
        output before and after matches the model
-   * - ``control_reset``
-     - a reset in the correlate step returns the registers to their reset
-       values, and every chain passes its input through
+   * - ``control_reset_capture``, ``_correlate``, ``_commit``
+     - a reset in that step, with a read in the first cycle after it, returns
+       the registers and the beat counter to their reset values, and every
+       chain then passes its input through
 
 Planned tests
 -------------

@@ -401,33 +401,39 @@ def check_verify(groups, check, windows, kind):
 
 # Reset in mid-iteration
 
-def reset_script():
+RESET_STEPS = (2, 4, 8)
+RESET_READS = (("status", REG_SEQ_STATUS, 0), ("ctrl", REG_SEQ_CTRL, 0),
+               ("irq", sm.REG_IRQ_STATUS, 0),
+               ("act_ctrl", sm.chain_addr(CHAIN, sm.REG_ACT_CTRL), sm.RST_ACT_CTRL),
+               ("act_status", sm.chain_addr(CHAIN, sm.REG_ACT_STATUS), 0),
+               ("cfr_ctrl", sm.chain_addr(CHAIN, sm.REG_CFR_CTRL), 0),
+               ("beat_count", sm.REG_BEAT_COUNT, 2 * 6))
+
+
+def reset_script(step):
+    tag = f"reset_{STEP_NAMES[step]}"
     script = base_script()
     start_single(script)
-    wait_step(script, "reset", 4)
+    wait_step(script, tag, step)
     script.at(script.cycle + 64)
+
+    # The first read has its setup phase in the first cycle after reset
     script.reset(RESET_LENGTH)
-    for name, addr in (("status", REG_SEQ_STATUS), ("ctrl", REG_SEQ_CTRL),
-                       ("irq", sm.REG_IRQ_STATUS),
-                       ("act_ctrl", sm.chain_addr(CHAIN, sm.REG_ACT_CTRL)),
-                       ("act_status", sm.chain_addr(CHAIN, sm.REG_ACT_STATUS)),
-                       ("cfr_ctrl", sm.chain_addr(CHAIN, sm.REG_CFR_CTRL)),
-                       ("beat_count", sm.REG_BEAT_COUNT)):
-        script.read(addr, label=("reset", name))
+    for name, addr, _ in RESET_READS:
+        script.read(addr, label=(tag, name))
     script.at(script.cycle + SETTLE)
-    script.tagged_dump("reset", DUMP_BEATS, 0xF)
+    script.tagged_dump(tag, DUMP_BEATS, 0xF)
     return script
 
 
-def check_reset(groups, check, windows):
-    regs = groups["reset"]["regs"]
-    expect = {"status": 0, "ctrl": 0, "irq": 0, "act_ctrl": sm.RST_ACT_CTRL, "act_status": 0,
-              "cfr_ctrl": 0}
-    for name, value in expect.items():
-        check(f"reset/{name}", regs[name] == value, f"read {regs[name]:08x}, reset value {value:x}")
-    window = windows.get("reset")
+def check_reset(groups, check, windows, step):
+    tag = f"reset_{STEP_NAMES[step]}"
+    regs = groups[tag]["regs"]
+    for name, _, value in RESET_READS:
+        check(f"{tag}/{name}", regs[name] == value, f"read {regs[name]:08x}, expected {value:x}")
+    window = windows.get(tag)
     if window is None or not window["complete"]:
-        check("reset/dump", False, "dump window missing")
+        check(f"{tag}/dump", False, "dump window missing")
         return
     # Bypass and CFR off after reset, so every chain passes its input through
     for chain in range(loop.CHAINS):
@@ -435,7 +441,7 @@ def check_reset(groups, check, windows):
         valid, dac, _ = window["chains"][chain]
         index = (window["start"] + np.arange(len(dac)) - sm.DP_LAT) % loop.PERIOD
         wrong = int(np.any(dac != beats[index], axis=(1, 2)).sum())
-        check(f"reset/chain{chain}_passes_input", valid.all() and wrong == 0,
+        check(f"{tag}/chain{chain}_passes_input", valid.all() and wrong == 0,
               f"{wrong} of {len(dac)} beats differ")
 
 
@@ -452,8 +458,11 @@ CASES = {
                                lambda g, c, w: check_verify(g, c, w, "discard")),
     "control_verify_error": (lambda: verify_script("error"),
                              lambda g, c, w: check_verify(g, c, w, "error")),
-    "control_reset": (reset_script, check_reset),
 }
+for _step in RESET_STEPS:
+    CASES[f"control_reset_{STEP_NAMES[_step]}"] = (
+        lambda step=_step: reset_script(step),
+        lambda g, c, w, step=_step: check_reset(g, c, w, step))
 
 
 # Build and run
