@@ -34,6 +34,7 @@ REG_SEQ_STATUS = loop.REG_SEQ_STATUS
 REG_LOW_POWER = 0x058
 REG_RETRY = 0x050
 REG_DISCARD_LOWPWR = 0x08C
+RESET_RETRY = 0x04000003
 RESET_VERIFY_MARGIN = 3277
 RESET_LOW_POWER = 0x00100000
 
@@ -384,9 +385,9 @@ def check_verify(groups, check, windows, kind):
     pending = check_restored(check, "verify", group, coef, SKIPPED if kind == "discard" else 0)
     check("verify/pending_differs", not np.array_equal(pending, coef))
     if kind == "discard":
-        tries = max(regs["retry"] & 0xF, 1)
-        check("verify/discards", regs["discards"] == tries,
-              f"DISCARD_LOWPWR {regs['discards']}, {tries} tries")
+        tries = RESET_RETRY & 0xF
+        check("verify/discards", regs["retry"] == RESET_RETRY and regs["discards"] == tries,
+              f"DISCARD_LOWPWR {regs['discards']}, RETRY {regs['retry']:08x}")
     else:
         beats, _ = loop.stimulus(CHAIN)
         with_cfr = verify_ratio(loop.model_drive(beats), coef)
@@ -402,6 +403,7 @@ def check_verify(groups, check, windows, kind):
 # Reset in mid-iteration
 
 RESET_STEPS = (2, 4, 8)
+# BEAT_COUNT is read seventh, so its setup phase is twelve cycles after reset
 RESET_READS = (("status", REG_SEQ_STATUS, 0), ("ctrl", REG_SEQ_CTRL, 0),
                ("irq", sm.REG_IRQ_STATUS, 0),
                ("act_ctrl", sm.chain_addr(CHAIN, sm.REG_ACT_CTRL), sm.RST_ACT_CTRL),
