@@ -84,9 +84,15 @@ setup phase is driven in the cycle before the access. Commands run in file
 order. When a wait ends, every later command moves by the time it waited,
 so a reset or dump placed after a wait follows it. An access inside a reset
 is a mismatch, while an access whose setup phase falls in the first cycle
-after reset is allowed. For example, ``RST 500 8`` followed by ``R 509 0048
-00000000 ffffffff 0`` holds reset in cycles 500 to 507 and reads
-``SEQ_STATUS`` with its setup phase in cycle 508.
+after reset is allowed. For example, the lines
+
+.. code-block:: text
+
+   RST 500 8
+   R 509 0048 00000000 ffffffff 0
+
+hold reset in cycles 500 to 507 and then read ``SEQ_STATUS`` with its setup
+phase in cycle 508, the first cycle after reset.
 
 In every cycle both benches check that ``tready`` is low in reset and in the
 first cycle after it and high otherwise, that ``pready`` is low in reset and

@@ -139,9 +139,8 @@ Loop control cases
 The suite ``loop_control`` (``dv/tests/loop_control.py``) runs these cases
 on the closed-loop bench with the receiver noise off. They use chain 0 with
 near-identity coefficients whose tables are loaded in both banks. A stop is
-written within 18 cycles of the first poll that sees its step, and the
-shortest step (decide) lasts about 200 cycles, so every stop lands in the
-step it names. Each case reads the current, previous and pending
+written at most 18 cycles after its step begins, and the shortest step
+(decide) lasts about 200 cycles, so every stop lands in the step it names. Each case reads the current, previous and pending
 coefficients back and compares the DAC beats of a dump with the actuator
 model of the tables of the old coefficients.
 
@@ -176,7 +175,7 @@ model of the tables of the old coefficients.
        NumPy PA model confirms first), so the iteration rolls back, and the DAC
        output before and after matches the model
    * - ``control_reset_capture``, ``_correlate``, ``_commit``
-     - a reset in that step, with a read in the first cycle after it, returns
+     - a reset in that step, with a read set up in the first cycle after it, returns
        the registers and the beat counter to their reset values, and every
        chain then passes its input through
 
