@@ -170,6 +170,9 @@ model of the tables of the old coefficients.
    * - ``control_verify_discard``
      - every verify-after capture below ``LOW_POWER`` rolls back with
        ``ROLLBACK`` and ``ITER_DONE`` after exactly the ``RETRY`` tries
+   * - ``control_verify_before_discard``
+     - every verify-before capture below ``LOW_POWER`` leaves the tables and
+       coefficients as they were, after exactly the ``RETRY`` tries
    * - ``control_verify_error``
      - CFR switched off in the commit step raises the verify error (which the
        NumPy PA model confirms first), so the iteration rolls back, and the DAC

@@ -22,6 +22,7 @@ TAPS = lc.RESET_TAPS
 # Step numbers of SEQ_STATUS
 STEP_NAMES = {1: "select", 2: "capture", 3: "align", 4: "correlate", 5: "solve", 6: "generate",
               7: "verify_before", 8: "commit", 9: "verify_after", 10: "decide"}
+STEP_GENERATE = 6
 STEP_COMMIT = 8
 STEP_MASK = 0xF
 CHAIN_FIELD = 0x30
@@ -337,14 +338,15 @@ def check_rotations(groups, check, windows):
 
 def verify_script(kind):
     script = base_script()
+    script.read(sm.chain_addr(CHAIN, sm.REG_ACT_STATUS), label=("before", "act_status"))
     settle_and_dump(script, "before")
     if kind == "error":
         script.write(lc.REG_MU, SMALL_MU)
     script.write(REG_DISCARD_LOWPWR, 0)
     start_single(script)
-    wait_step(script, "verify", STEP_COMMIT)
-    if kind == "discard":
-        # Every verify-after capture now falls below the power floor
+    wait_step(script, "verify", STEP_GENERATE if kind == "discard_before" else STEP_COMMIT)
+    if kind != "error":
+        # Every later verify capture now falls below the power floor
         script.write(REG_LOW_POWER, 0xFFFFFFFF)
     else:
         # Without CFR the peaks reach deeper into compression, so the error rises
@@ -376,15 +378,21 @@ def check_verify(groups, check, windows, kind):
     regs = group["regs"]
     check_dac(check, "before", windows.get("before"), CHAIN, coef)
     changed = regs["changed"]
-    check("verify/changed_in_commit", changed & STEP_MASK == STEP_COMMIT,
-          f"SEQ_STATUS {changed:08x}")
+    step = STEP_GENERATE if kind == "discard_before" else STEP_COMMIT
+    check("verify/changed_in_step", changed & STEP_MASK == step, f"SEQ_STATUS {changed:08x}")
     irq = regs["irq"]
-    check("verify/rollback_and_done", irq & ROLLBACK and irq & lc.ITER_DONE,
-          f"IRQ_STATUS {irq:08x}")
+    before, act = groups["before"]["regs"]["act_status"], regs["act_status"]
+    check("verify/same_bank", act & 0x3 == before & 0x1, f"ACT_STATUS {act:x}, before {before:x}")
+    if kind == "discard_before":
+        # Nothing was committed yet, and the spec names no interrupt bit for this end
+        print(f"  info verify: IRQ_STATUS {irq:08x}")
+    else:
+        check("verify/rollback_and_done", irq & ROLLBACK and irq & lc.ITER_DONE,
+              f"IRQ_STATUS {irq:08x}")
     # A verify capture discarded on every try also marks the chain skipped
-    pending = check_restored(check, "verify", group, coef, SKIPPED if kind == "discard" else 0)
+    pending = check_restored(check, "verify", group, coef, 0 if kind == "error" else SKIPPED)
     check("verify/pending_differs", not np.array_equal(pending, coef))
-    if kind == "discard":
+    if kind != "error":
         tries = RESET_RETRY & 0xF
         check("verify/discards", regs["retry"] == RESET_RETRY and regs["discards"] == tries,
               f"DISCARD_LOWPWR {regs['discards']}, RETRY {regs['retry']:08x}")
@@ -458,6 +466,8 @@ CASES = {
     "control_rotations": (rotation_script, check_rotations),
     "control_verify_discard": (lambda: verify_script("discard"),
                                lambda g, c, w: check_verify(g, c, w, "discard")),
+    "control_verify_before_discard": (lambda: verify_script("discard_before"),
+                                      lambda g, c, w: check_verify(g, c, w, "discard_before")),
     "control_verify_error": (lambda: verify_script("error"),
                              lambda g, c, w: check_verify(g, c, w, "error")),
 }
