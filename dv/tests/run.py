@@ -253,6 +253,10 @@ SUITES = {
     "loop_refused_read": [sys.executable, "dv/tests/loop_access.py", "--only",
                           "engine_refused_read"],
     "loop_corners": [sys.executable, "dv/tests/loop_corners.py"],
+    "loop_control": [sys.executable, "dv/tests/loop_control.py",
+                     "--skip", "control_stop_decide"],
+    "loop_stop_decide": [sys.executable, "dv/tests/loop_control.py",
+                         "--only", "control_stop_decide"],
 }
 
 
