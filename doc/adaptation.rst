@@ -304,5 +304,7 @@ Initialise writes the tables of the current coefficients into the shadow
 bank, swaps, then writes the new shadow bank, so both banks end equal and
 the active bank is never written. A stop request takes effect at the next
 step boundary. A stop before the commit discards the pending coefficients,
-and a stop after the commit rolls the iteration back. A change of mask or
-mode applies from the next chain selection.
+and a stop after the commit rolls the iteration back. A stop that arrives
+in decide also rolls back once the compare has finished, even when the
+compare would keep the new tables. A change of mask or mode applies from
+the next chain selection.

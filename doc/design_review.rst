@@ -59,8 +59,9 @@ the case names of ``make test``.
      - Data corruption
      - The damped update goes to a pending vector that becomes current only
        when its swap is requested.
-     - Implemented in the sequencer and coefficient store. The stop in every
-       step is not tested yet.
+     - ``control_stop_early``, ``control_stop_late`` and
+       ``control_stop_decide``: a stop in every step, then coefficients, the
+       active bank and the DAC output against the model.
    * - Two overlapping stage 2 pulses can leave a sample 0.9 dB above the
        threshold with nothing counted.
      - Invariant untestable

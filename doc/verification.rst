@@ -248,12 +248,6 @@ Planned tests
      - What it must show
    * - Verify sees wrong tables
      - tables 0 and 1 on one data tap with a gain limit that clamps one of them: verify against ``x`` rolls the commit back
-   * - Singular matrix
-     - an all-zero or TDD-off capture is skipped, and without the low-power rule the pivot failure aborts cleanly
-   * - Clipped feedback, delay of 255.5 samples, stop in every step
-     - retries and skips, alignment at the longest delay, stops before and after the commit
-   * - Resets
-     - reset in every sequencer step, each interrupt source raised at the top level
 
 Registers, interrupts and reset
 -------------------------------

@@ -324,7 +324,7 @@ module sbd_sequencer (
         if (rolled_reg) begin
           state_next = ST_ROLL_WAIT;
         end else if (compare_done) begin
-          state_next = compare_rollback ? ST_ROLL_WAIT : ST_FINISH;
+          state_next = compare_rollback || stop_reg ? ST_ROLL_WAIT : ST_FINISH;
         end
       end
       ST_ROLL_WAIT: begin
