@@ -384,8 +384,8 @@ Q2.14 limit of ``|G|``, at most 32767).
    * - 0x070
      - ``VERIFY_MARGIN``
      - RW
-     - 3277
-     - ``[15:0]`` verify margin, Q0.16
+     - 55552
+     - ``[15:0]`` verify margin, Q0.16 (reset 0.848, set from the spread of the verify error)
    * - 0x074
      - ``COMMIT_LEAD``
      - RW

@@ -86,7 +86,7 @@
 #define SBD_RST_MU                 0x8000u
 #define SBD_RST_REFINE             12u
 #define SBD_RST_REFINE_THRESHOLD   0x100u
-#define SBD_RST_VERIFY_MARGIN      3277u
+#define SBD_RST_VERIFY_MARGIN      55552u
 #define SBD_RST_COMMIT_LEAD        64u
 
 /* IRQ_STATUS and IRQ_ENABLE, one bit per chain in each group */

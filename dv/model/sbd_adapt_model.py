@@ -311,7 +311,11 @@ def verify_error(ytilde, x):
             int((xI * xI + xQ * xQ).sum()))
 
 
-def rollback(E_old, X_old, E_new, X_new, margin):
+# VERIFY_MARGIN after reset, Q0.16
+RST_VERIFY_MARGIN = 55552
+
+
+def rollback(E_old, X_old, E_new, X_new, margin=RST_VERIFY_MARGIN):
     """True when the new tables are worse than the old ones by more than VERIFY_MARGIN."""
     return E_new * X_old * (1 << 16) > E_old * X_new * ((1 << 16) + margin)
 
