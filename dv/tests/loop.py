@@ -30,6 +30,8 @@ SEEDS = (3, 4, 5, 6)
 BASELINE_TOLERANCE_DB = 0.5
 ACLR_TARGET_DBC = -45.0
 ITERATIONS_PER_CHAIN = 4
+CONVERGED_FROM = CHAINS
+ROLLBACKS_ALLOWED = 0
 ITER_BUDGET = 250_000
 ITER_TIMEOUT = 800_000
 STOP_TIMEOUT = 300_000
@@ -243,17 +245,6 @@ def build_locked():
     return run.verilator_build(ROOT, BUILD, "tb_loop", sources,
                                "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
-    os.makedirs(BUILD, exist_ok=True)
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    with open(os.path.join(BUILD, "build.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
-    if result.returncode != 0 or not os.path.exists(binary):
-        print("BUILD ERROR, see build/loop/build.log")
-        return None
-    with open(stamp, "w") as handle:
-        handle.write(" ".join(command))
-    return binary
-
 
 def simulate(binary, folder, name):
     command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
@@ -416,12 +407,20 @@ def check_adapt(folder, stims, check):
               f"UNREFINED_ERR {reads.get(REG_UNREFINED_ERR, 0)}")
     wanted = ITERATIONS_PER_CHAIN * CHAINS
     check("iterations_done", len(iterations) == wanted, f"{len(iterations)} of {wanted}")
-    # A rollback is the verify rule at work, so it is reported. Skips, pivot
-    # and alignment failures are not expected on this loop.
+    # Skips, pivot and alignment failures are not expected on this loop
     bad = [reads for _, reads in events if reads.get(sm.REG_IRQ_STATUS, 0) & (0x1C << 16)]
-    rollbacks = [reads for _, reads in events if reads.get(sm.REG_IRQ_STATUS, 0) & (0x02 << 16)]
-    print(f"  rollbacks: {len(rollbacks)} of {len(events)} iterations")
     check("no_failures", not bad, f"{len(bad)} events with a skip or a failure")
+
+    # From the second round on the loop sits at its error floor. The NumPy
+    # model of the loop rolls back none of 240 such iterations at the reset
+    # margin, so none is allowed here.
+    rolled = [index for index, (_, reads) in enumerate(events)
+              if reads.get(sm.REG_IRQ_STATUS, 0) & (0x02 << 16)]
+    late = [index for index in rolled if index >= CONVERGED_FROM]
+    print(f"  rollbacks: {len(rolled)} of {len(events)} iterations, events {rolled}")
+    check("kept_after_convergence", len(late) <= ROLLBACKS_ALLOWED,
+          f"{len(late)} of {len(events) - CONVERGED_FROM} iterations from round "
+          f"{CONVERGED_FROM // CHAINS + 1} rolled back, at most {ROLLBACKS_ALLOWED} allowed")
     if iterations:
         check("iter_cycles", max(iterations) <= ITER_BUDGET,
               f"max {max(iterations)}, mean {np.mean(iterations):.0f}")

@@ -243,6 +243,7 @@ SUITES = {
     "loop_baseline": [sys.executable, "dv/tests/loop.py", "baseline"],
     "loop_adapt": [sys.executable, "dv/tests/loop.py", "adapt"],
     "adapt_checks": [sys.executable, "dv/tests/loop_cases.py"],
+    "loop_verify": [sys.executable, "dv/tests/loop_verify.py"],
 }
 
 
