@@ -283,6 +283,103 @@ rolls back when ``E_new·X_old > E_old·X_new·(1 + VERIFY_MARGIN / 2^16)``:
 it swaps back at a new point and restores the previous coefficients. A
 verify capture that is still discarded after its last try rolls back too.
 
+Verify margin
+~~~~~~~~~~~~~
+
+A verify capture sees only 2,048 samples, so two captures of the same tables
+give different values of ``E/X``. Once the loop has converged, most of ``E``
+is the residual distortion of the PA, which is concentrated on the signal
+peaks, and the number and height of the peaks in a window of about 2 µs vary
+a lot. The receiver noise at -70 dBFS lies about 17 dB below this floor. The
+margin has to cover the spread, or converged iterations are rolled back at
+random. A margin of 0.05 rolled back 7 of the 16 iterations of the
+closed-loop bench.
+
+We measured the spread in the NumPy model of the bench
+(``python3 dv/tests/loop_verify.py --spread``), which uses the same stimulus,
+PA and receiver as the bench, and the table generator, alignment, reader and
+verify sums of the adaptation model. Each chain is adapted from identity
+tables for three iterations. Each of the next four iterations then gives a
+set of tables that is held for 2,500 verify captures at random points of the
+stimulus, each with its own receiver noise. The ratio ``q = (E_2/X_2) /
+(E_1/X_1)`` of two captures is the quantity that the rule compares with
+``1 + VERIFY_MARGIN / 2^16``, and we form it from 5,000 disjoint pairs per
+chain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain
+     - Index shift
+     - ``E/X`` at convergence
+     - Standard deviation of ``ln q``
+     - ``q`` at 1 %, 99 %, 99.9 %
+     - Largest ``q``
+   * - 0
+     - 0
+     - -41.3 dB
+     - 0.153
+     - 0.69, 1.43, 1.63
+     - 2.07
+   * - 1
+     - 0
+     - -41.5 dB
+     - 0.177
+     - 0.65, 1.52, 1.72
+     - 1.92
+   * - 2
+     - 0
+     - -41.0 dB
+     - 0.163
+     - 0.67, 1.50, 1.74
+     - 1.89
+   * - 3
+     - 1
+     - -42.2 dB
+     - 0.292
+     - 0.51, 1.92, 2.42
+     - 2.60
+
+The median of ``q`` is within 0.5 % of one on every chain, and ``ln q`` is
+close to normal. Over the four chains together its standard deviation is
+``sigma = 0.204``. The spread also depends on the tables. For single sets of
+tables, the standard deviation ranged from 0.10 to 0.34.
+
+The reset value of ``VERIFY_MARGIN`` is ``exp(3·sigma) - 1`` rounded up to a
+multiple of 2^-8, which is 0.848 (55,552 in Q0.16). For a pair of captures
+of unchanged tables, ``q`` exceeds it in 0.5 % of the pairs over all chains,
+0.02 % on chains 0 to 2 and 1.8 % on chain 3. Chain 3 spreads more because
+its index shift of 1 sends every sample above half of full-scale power to the
+last table entry, so its floor error is concentrated even more on the peaks.
+Three standard deviations of chain 3 alone would need a margin of 1.40, and
+the register cannot hold a margin of 1 or more. The rule should be applied
+again when the verify window, the receiver noise or the drive level
+changes.
+
+After convergence the tables themselves still change from one iteration to
+the next, because every main capture sees a different set of peaks. In the
+model, the true error of the new tables differs from that of the old ones by
+13 to 16 % rms (each averaged over 16 captures), with the largest change
++36 %. Changes of this size lie within the spread of a single verify pair, so
+the verify step keeps them. With the spread of converged tables, new tables
+that are worse by a factor of three are rolled back in 99 % of the
+iterations, and those worse by a factor of two in about two of three. Tables
+whose error sits mainly on the peaks spread much more, and a single capture
+can miss them. With the reset margin, the model rolled back none of 240
+iterations after convergence (``python3 dv/tests/loop_verify.py --follow``).
+Note that the model uses the loaded first solve instead of the refined one.
+It reaches the same ACLR as the bench (about -46 dBc).
+
+On the bench the refined solve behaves differently. In
+``verify_refined_tables`` (six single iterations on chain 0 with the reset
+settings), every iteration after the second drives some coefficient parts
+into saturation at -2^17. Three of these four sets of tables are 31 to 57
+times worse than the old ones in the model and are rolled back, as they
+should be. The fourth is 2.8 times worse and is kept, which a single capture
+allows when the error sits on a few peaks. We take the rollbacks that remain
+in ``loop_adapt`` at the reset margin to be of this kind, so they come from
+the solver and not from the spread.
+
 Sequencer
 ---------
 

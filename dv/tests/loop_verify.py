@@ -476,12 +476,93 @@ def wrong_table_case():
     return case
 
 
-CASES = {"verify_gain_clamp": gain_clamp_case, "verify_wrong_table": wrong_table_case}
+# Iterations with the reset settings, each judged against the model
+
+REFINED_CHAIN = 0
+REFINED_ITERATIONS = 6
+LEVEL_CAPTURES = 64
+
+
+class RefinedCase:
+    """Single iterations from identity tables with the solver as after reset."""
+
+    name = "verify_refined_tables"
+    chain = REFINED_CHAIN
+
+    def __init__(self):
+        self.model = LoopModel(REFINED_CHAIN, seed=CASE_SEED)
+        self.coef = identity_coefficients()
+        self.old = self.model.tables(self.coef)
+        self.taps, self.shift = lc.RESET_TAPS, 0
+
+
+def refined_script(case):
+    script = lc.base_script()
+    prepare(script, case)
+    script.write(loop.REG_SEQ_CTRL, lc.SEQ_SINGLE | (case.chain << 4))
+    for iteration in range(REFINED_ITERATIONS):
+        tag = f"iteration{iteration}"
+        script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
+        script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
+        script.wait(sm.REG_IRQ_STATUS, loop.IRQ_ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
+                    label=(tag, "event"))
+        script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.IDLE_TIMEOUT, label=(tag, "idle"))
+        script.read(sm.REG_IRQ_STATUS, label=(tag, "irq"))
+        for memory in (lc.MEM_CURRENT, lc.MEM_PREVIOUS, lc.MEM_PENDING):
+            lc.read_memory(script, case.chain, memory, 2 * am.COLUMNS, tag)
+    return script
+
+
+def read_coefficients(words):
+    return np.array([complex(lc.signed(words[2 * k], 32), lc.signed(words[2 * k + 1], 32))
+                     for k in range(am.COLUMNS)])
+
+
+def true_level(model, coef, rng):
+    """Mean verify error of the tables of coef over many model captures."""
+    gains, slopes, _ = model.tables(coef)
+    model.use(gains, slopes)
+    alignment = model.align(*model.capture(int(rng.integers(loop.PERIOD)), MAIN_BEATS))
+    return float(np.mean([verify_level(model, rng, alignment) for _ in range(LEVEL_CAPTURES)]))
+
+
+def check_refined_case(case, groups, check):
+    """A rollback must reject tables that the model finds worse by more than the margin."""
+    rng = np.random.default_rng(CASE_SEED)
+    margin = am.RST_VERIFY_MARGIN / 2 ** 16
+    for iteration in range(REFINED_ITERATIONS):
+        tag = f"iteration{iteration}"
+        group = groups[tag]
+        irq = group["regs"]["irq"]
+        rolled = bool(irq & IRQ_ROLLBACK)
+        current, previous, pending = (read_coefficients(group["words"][memory]) for memory in
+                                      (lc.MEM_CURRENT, lc.MEM_PREVIOUS, lc.MEM_PENDING))
+        old = true_level(case.model, previous, rng)
+        new = true_level(case.model, pending, rng)
+        largest = max(np.abs(pending.real).max(), np.abs(pending.imag).max())
+        print(f"  {tag}: {'rolled back' if rolled else 'kept'}, model verify error "
+              f"{10 * math.log10(old):.2f} dB before, {10 * math.log10(new):.2f} dB for the new "
+              f"tables, largest coefficient part {largest:.0f}")
+        check(f"{tag}/done", irq & lc.ITER_DONE and not irq & lc.ENGINE_FAILS,
+              f"IRQ_STATUS {irq:08x}")
+        check(f"{tag}/coefficients", np.array_equal(current, previous if rolled else pending),
+              "rollback restores the previous ones" if rolled else "kept as pending")
+        if rolled:
+            check(f"{tag}/rollback_justified", new > old * (1 + margin),
+                  f"new tables {new / old:.2f} times worse in the model")
+
+
+ROLLBACK_CASES = {"verify_gain_clamp": gain_clamp_case, "verify_wrong_table": wrong_table_case}
+CASES = dict.fromkeys(ROLLBACK_CASES) | {RefinedCase.name: None}
 
 
 def run_case(binary, name):
-    case = CASES[name]()
-    script = rollback_script(case)
+    if name in ROLLBACK_CASES:
+        case = ROLLBACK_CASES[name]()
+        script, checker = rollback_script(case), check_rollback_case
+    else:
+        case = RefinedCase()
+        script, checker = refined_script(case), check_refined_case
     folder = lc.write_case(name, script)
     verdict, elapsed = loop.simulate(binary, folder, name)
     print(f"{name}: {verdict} ({elapsed:.0f} s)")
@@ -490,7 +571,7 @@ def run_case(binary, name):
     groups, complete = lc.collect(script, folder)
     check("read_log", complete, "" if complete else "reads missing from the log")
     if verdict.startswith("PASS") and complete:
-        check_rollback_case(case, groups, check)
+        checker(case, groups, check)
     return not check.failed
 
 
