@@ -377,8 +377,8 @@ def check_rollback_case(case, groups, check):
           f"margin {margin:.3f}")
 
     clamped = [t for t in range(am.TABLES) if case.new[2][t].any()]
-    print(f"  tables with clamped points: old {[t for t in range(am.TABLES) if case.old[2][t].any()]}, "
-          f"new {clamped}")
+    print(f"  tables with clamped points: new {clamped}, "
+          f"old {[t for t in range(am.TABLES) if case.old[2][t].any()]}")
     if case.clamped is not None:
         check(f"{tag}/design_clamp", clamped == case.clamped, f"clamped tables {clamped}")
 
@@ -399,9 +399,7 @@ def check_rollback_case(case, groups, check):
     for name, memory, want in (("pending", lc.MEM_PENDING, pending),
                                ("current", lc.MEM_CURRENT, case.coef),
                                ("previous", lc.MEM_PREVIOUS, case.coef)):
-        words = group["words"][memory]
-        got = np.array([complex(lc.signed(words[2 * k], 32), lc.signed(words[2 * k + 1], 32))
-                        for k in range(am.COLUMNS)])
+        got = read_coefficients(group["words"][memory])
         check(f"{tag}/{name}", np.array_equal(got, want), lc.first_difference(got, want))
 
     # DAC output before, during and after, against the actuator model
@@ -409,6 +407,14 @@ def check_rollback_case(case, groups, check):
     check(f"{tag}/dump_windows", len(windows) == 3 and all(w["complete"] for w in windows),
           f"{len(windows)} windows")
     if len(windows) == 3:
+        valid, dac, _ = windows[1]["chains"][chain]
+        index = (windows[1]["start"] + np.arange(len(dac)) - sm.DP_LAT) % loop.PERIOD
+        old, new = (lc.periodic_actuator(case.model.x, tables[0], tables[1], case.taps,
+                                         case.shift)[index] for tables in (case.old, case.new))
+        distinct = int(np.any(old != new, axis=2).sum())
+        samples = 3 * len(dac)
+        check(f"{tag}/tables_differ", distinct >= samples // 20,
+              f"{distinct} of {samples} samples differ between the two sets of tables")
         for name, window, tables in (("old", windows[0], case.old), ("new", windows[1], case.new),
                                      ("restored", windows[2], case.old)):
             check(f"{tag}/dac_{name}", *dac_check(window, case, tables))
