@@ -296,9 +296,9 @@ random. A margin of 0.05 rolled back 7 of the 16 iterations of the
 closed-loop bench.
 
 We measured the spread in the NumPy model of the bench
-(``python3 dv/tests/loop_verify.py --spread``), which uses the same stimulus,
-PA and receiver as the bench, and the table generator, alignment, reader and
-verify sums of the adaptation model. Each chain is adapted from identity
+(``python3 dv/tests/loop_verify.py --spread``). It uses the stimulus and PA
+of the bench, a receiver with the bench's delay, gain, DC and noise, and the
+table generator, alignment, reader and verify sums of the adaptation model. Each chain is adapted from identity
 tables for three iterations. Each of the next four iterations then gives a
 set of tables that is held for 2,500 verify captures at random points of the
 stimulus, each with its own receiver noise. The ratio ``q = (E_2/X_2) /
