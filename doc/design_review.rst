@@ -87,8 +87,9 @@ the case names of ``make test``.
      - Verify captures the actuator input ``x`` before and after the commit
        and compares ``sum |y' - x|^2`` against it.
      - ``verify_captures_x`` shows that the verify capture holds the
-       actuator input. The case with a clamping gain limit is not written
-       yet.
+       actuator input. ``verify_gain_clamp`` (two tables on one data tap,
+       one clamped) and ``verify_wrong_table`` (coefficients written with
+       the wrong sign of Q) both roll back.
    * - Taps or the index shift changed during an iteration, so the tables of
        both banks no longer matched the indices.
      - Data corruption

@@ -408,8 +408,8 @@ description.
    * - 0x070
      - ``VERIFY_MARGIN``
      - RW
-     - 3277
-     - ``[15:0]`` verify margin, Q0.16
+     - 55552
+     - ``[15:0]`` verify margin, Q0.16 (reset 0.848, set from the spread of the verify error)
    * - 0x074
      - ``COMMIT_LEAD``
      - RW

@@ -238,16 +238,29 @@ model of the tables of the old coefficients.
        the registers and the beat counter to their reset values, and every
        chain then passes its input through
 
-Planned tests
--------------
+Verify margin and rollback
+--------------------------
+
+``dv/tests/loop_verify.py`` runs three closed-loop cases. The first two set
+``MU`` to zero, so the engine writes exactly the tables of the coefficients
+that software wrote, and compare the rollback, the active bank, the current,
+previous and pending coefficients, the verify sums and the DAC output with
+the adaptation model.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - What it must show
-   * - Verify sees wrong tables
-     - tables 0 and 1 on one data tap with a gain limit that clamps one of them: verify against ``x`` rolls the commit back
+   * - Case
+     - What it shows
+   * - ``verify_gain_clamp``
+     - tables 0 and 1 on data tap 0 with a gain limit of 1.0 that clamps only
+       table 0: the verify after the commit sees the higher error and rolls
+       back
+   * - ``verify_wrong_table``
+     - coefficients written with Q negated: rolled back
+   * - ``verify_refined_tables``
+     - six single iterations on chain 0 at the reset settings, each decision
+       compared with the model error of the old and new tables
 
 Registers, interrupts and reset
 -------------------------------

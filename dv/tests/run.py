@@ -257,6 +257,7 @@ SUITES = {
                      "--skip", "control_stop_decide"],
     "loop_stop_decide": [sys.executable, "dv/tests/loop_control.py",
                          "--only", "control_stop_decide"],
+    "loop_verify": [sys.executable, "dv/tests/loop_verify.py"],
 }
 
 
