@@ -259,8 +259,9 @@ the adaptation model.
    * - ``verify_wrong_table``
      - coefficients written with Q negated: rolled back
    * - ``verify_refined_tables``
-     - six single iterations on chain 0 at the reset settings, each decision
-       compared with the model error of the old and new tables
+     - six single iterations on chain 0 at the reset settings: every
+       rollback must be justified by a model error of the new tables above
+       that of the old ones by more than the margin
 
 Registers, interrupts and reset
 -------------------------------
