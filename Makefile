@@ -7,7 +7,7 @@ RTL_MACRO_F := rtl/sbd_asap7.f
 MACRO_MODELS = $(wildcard dv/macros/*.v)
 RTL_SOURCES  = $(filter %.v,$(shell cat $(RTL_F)))
 
-.PHONY: all lint elab test synth pnr pnr-unit gates mutants clean
+.PHONY: all lint elab test synth pnr pnr-unit mutants clean
 
 all: lint elab test
 
@@ -88,22 +88,7 @@ pnr-unit:
 	  SBD_PARAMS="$(wordlist 2,100,$(PNR_UNIT.$(UNIT)))" finish > $(PNR_DIR)/$(UNIT)/flow.txt 2>&1; \
 	  echo $$? > $(PNR_DIR)/$(UNIT)/flow.status
 
-# Gate level, outside CI: the sequencer's routed netlist must leave reset
-# with every control output known. It needs `make pnr PNR_UNITS=sequencer`.
-GATES_UNIT    = sequencer
-GATES_TOP     = $(word 1,$(PNR_UNIT.$(GATES_UNIT)))
-GATES_NETLIST = $(PNR_DIR)/$(GATES_UNIT)/results/asap7/$(GATES_TOP)/base/6_final.v
-GATES_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-
-gates:
-	test -f $(GATES_NETLIST) || { echo "no netlist $(GATES_NETLIST)"; exit 1; }
-	mkdir -p $(BUILD)/gates
-	iverilog -g2005 -I rtl -s tb_gates_$(GATES_UNIT) -o $(BUILD)/gates/$(GATES_UNIT).vvp \
-	  dv/gates/tb_gates_$(GATES_UNIT).v $(GATES_NETLIST) $(GATES_CELLS)
-	set -o pipefail; vvp -n $(BUILD)/gates/$(GATES_UNIT).vvp | tee $(BUILD)/gates/$(GATES_UNIT).txt
-	grep -q "^PASS" $(BUILD)/gates/$(GATES_UNIT).txt
-
+include dv/gates/gates.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage.mk

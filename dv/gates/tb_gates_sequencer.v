@@ -2,8 +2,7 @@
 `include "sbd_defs.vh"
 `include "sbd_regs.vh"
 
-// Reset from X on the sequencer netlist: every control output must be known
-// from the first cycle after reset, with the capture data left at X
+// Reset from X on the sequencer netlist
 module tb_gates_sequencer;
 
   localparam integer RESET_CYCLES = 4;
@@ -178,21 +177,53 @@ module tb_gates_sequencer;
 
   integer cycle;
   integer unknown;
+  integer seed;
 
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
-    mode = {`SBD_SEQ_MODE_W{1'b0}};
-    single_chain = {`SBD_CHAIN_SEL_W{1'b0}};
-    mask = {`SBD_CHAINS{1'b0}};
+    mode = {`SBD_SEQ_MODE_W{1'bx}};
+    single_chain = {`SBD_CHAIN_SEL_W{1'bx}};
+    mask = {`SBD_CHAINS{1'bx}};
+    cmd_start = 1'bx;
+    cmd_stop = 1'bx;
+    cmd_init = 1'bx;
+    settle = 16'hxxxx;
+    tries = {`SBD_RETRY_TRIES_W{1'bx}};
+    holdoff = {`SBD_RETRY_HOLDOFF_W{1'bx}};
+    commit_lead = 9'hxxx;
+    verify_margin = 16'hxxxx;
+    beat_count = {`SBD_BEAT_CNT_W{1'bx}};
+    act_pending = {`SBD_CHAINS{1'bx}};
+    commit_busy = {`SBD_CHAINS{1'bx}};
+    cap_done = 1'bx;
+    cap_discard = 1'bx;
+    cap_reason = 2'bxx;
+    align_done = 1'bx;
+    align_fail = 1'bx;
+    corr_done = 1'bx;
+    acc_rd_data = {`SBD_ACC_DATA_W{1'bx}};
+    solve_done = 1'bx;
+    solve_pivot_fail = 1'bx;
+    gen_done = 1'bx;
+    unknown = 0;
+    seed = 11;
+
+    repeat (RESET_CYCLES) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+
+    // Idle: settings at random, no command, every unit quiet
+    mode = $random(seed);
+    single_chain = $random(seed);
+    mask = $random(seed);
+    settle = $random(seed);
+    tries = $random(seed);
+    holdoff = $random(seed);
+    commit_lead = $random(seed);
+    verify_margin = $random(seed);
     cmd_start = 1'b0;
     cmd_stop = 1'b0;
     cmd_init = 1'b0;
-    settle = 16'd0;
-    tries = {`SBD_RETRY_TRIES_W{1'b0}};
-    holdoff = {`SBD_RETRY_HOLDOFF_W{1'b0}};
-    commit_lead = 9'd0;
-    verify_margin = 16'd0;
     beat_count = {`SBD_BEAT_CNT_W{1'b0}};
     act_pending = {`SBD_CHAINS{1'b0}};
     commit_busy = {`SBD_CHAINS{1'b0}};
@@ -202,14 +233,9 @@ module tb_gates_sequencer;
     align_done = 1'b0;
     align_fail = 1'b0;
     corr_done = 1'b0;
-    acc_rd_data = {`SBD_ACC_DATA_W{1'bx}};
     solve_done = 1'b0;
     solve_pivot_fail = 1'b0;
     gen_done = 1'b0;
-    unknown = 0;
-
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5 rst_n = 1'b1;
 
     for (cycle = 0; cycle < IDLE_CYCLES; cycle = cycle + 1) begin
       @(negedge clk);
@@ -219,6 +245,7 @@ module tb_gates_sequencer;
           $display("cycle %0d after reset: control outputs %b", cycle, control);
         end
       end
+      beat_count = beat_count + 1'b1;
     end
 
     if (unknown != 0) begin

@@ -1,0 +1,135 @@
+`timescale 1ns / 10ps
+`include "sbd_defs.vh"
+
+// Reset from X on the top-level netlist with the register netlist inside
+module tb_gates_top;
+
+  localparam integer RESET_CYCLES = 4;
+  localparam integer IDLE_CYCLES = 64;
+  localparam integer CH = `SBD_CHAINS;
+  localparam integer RESET_W = 2 * CH + 5 + `SBD_CHAIN_SEL_W;
+  localparam integer IDLE_W = CH + 4;
+
+  reg                               clk;
+  reg                               rst_n;
+  reg  [      CH*`SBD_BEAT_W-1:0] s_axis_tx_tdata;
+  reg  [                  CH-1:0] s_axis_tx_tvalid;
+  reg  [         `SBD_BEAT_W-1:0] s_axis_obs_tdata;
+  reg                               s_axis_obs_tvalid;
+  reg                               s_apb_psel;
+  reg                               s_apb_penable;
+  reg                               s_apb_pwrite;
+  reg  [     `SBD_APB_ADDR_W-1:0] s_apb_paddr;
+  reg  [     `SBD_APB_DATA_W-1:0] s_apb_pwdata;
+  reg  [   `SBD_APB_DATA_W/8-1:0] s_apb_pstrb;
+  reg  [                     2:0] s_apb_pprot;
+
+  wire [                  CH-1:0] s_axis_tx_tready;
+  wire [      CH*`SBD_BEAT_W-1:0] m_dac_data;
+  wire [                  CH-1:0] m_dac_valid;
+  wire                              s_axis_obs_tready;
+  wire [    `SBD_CHAIN_SEL_W-1:0] m_obs_sel;
+  wire [     `SBD_APB_DATA_W-1:0] s_apb_prdata;
+  wire                              s_apb_pready;
+  wire                              s_apb_pslverr;
+  wire                              irq;
+
+  sbd_dpd dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_tx_tdata  (s_axis_tx_tdata),
+      .s_axis_tx_tvalid (s_axis_tx_tvalid),
+      .s_axis_tx_tready (s_axis_tx_tready),
+      .m_dac_data       (m_dac_data),
+      .m_dac_valid      (m_dac_valid),
+      .s_axis_obs_tdata (s_axis_obs_tdata),
+      .s_axis_obs_tvalid(s_axis_obs_tvalid),
+      .s_axis_obs_tready(s_axis_obs_tready),
+      .m_obs_sel        (m_obs_sel),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_pstrb      (s_apb_pstrb),
+      .s_apb_pprot      (s_apb_pprot),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .irq              (irq)
+  );
+
+  // The chains and the engine are empty shells here, so their outputs float.
+  // Only outputs that must not depend on them are checked after reset.
+  wire [RESET_W-1:0] reset_control = {
+    s_axis_tx_tready,
+    s_axis_obs_tready,
+    m_dac_valid,
+    m_obs_sel,
+    s_apb_pready,
+    s_apb_pslverr,
+    irq
+  };
+  wire [IDLE_W-1:0] idle_control = {
+    s_axis_tx_tready, s_axis_obs_tready, s_apb_pready, s_apb_pslverr, irq
+  };
+
+  always #1.526 clk = !clk;
+
+  integer cycle;
+  integer failures;
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    s_axis_tx_tdata = {CH * `SBD_BEAT_W{1'bx}};
+    s_axis_tx_tvalid = {CH{1'bx}};
+    s_axis_obs_tdata = {`SBD_BEAT_W{1'bx}};
+    s_axis_obs_tvalid = 1'bx;
+    s_apb_psel = 1'bx;
+    s_apb_penable = 1'bx;
+    s_apb_pwrite = 1'bx;
+    s_apb_paddr = {`SBD_APB_ADDR_W{1'bx}};
+    s_apb_pwdata = {`SBD_APB_DATA_W{1'bx}};
+    s_apb_pstrb = {`SBD_APB_DATA_W / 8{1'bx}};
+    s_apb_pprot = 3'bxxx;
+    failures = 0;
+
+    // Reset: every output quiet once the first edge has passed
+    @(posedge clk);
+    for (cycle = 1; cycle < RESET_CYCLES; cycle = cycle + 1) begin
+      @(negedge clk);
+      if (reset_control !== {RESET_W{1'b0}}) begin
+        failures = failures + 1;
+        $display("reset cycle %0d: control outputs %b", cycle, reset_control);
+      end
+    end
+
+    // Idle after reset
+    @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    s_axis_tx_tvalid = {CH{1'b0}};
+    s_axis_obs_tvalid = 1'b0;
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+
+    for (cycle = 0; cycle < IDLE_CYCLES; cycle = cycle + 1) begin
+      @(negedge clk);
+      if (^idle_control === 1'bx) begin
+        failures = failures + 1;
+        if (failures <= 5) begin
+          $display("cycle %0d after reset: control outputs %b", cycle, idle_control);
+        end
+      end
+    end
+
+    if (failures != 0) begin
+      $display("FAIL: control outputs unknown or active in %0d cycles", failures);
+    end else begin
+      $display("PASS: %0d control outputs quiet in reset, %0d known for %0d cycles after it",
+               RESET_W, IDLE_W, IDLE_CYCLES);
+    end
+    $finish;
+  end
+
+endmodule
