@@ -5,10 +5,9 @@
 # a netlist with black boxes, so we stop it after Yosys, and a unit with black
 # boxes is synthesized flat because the hierarchy pass needs the area of every
 # module it keeps.
-GATES_SYN_UNITS        = top regs actuator sequencer cordic
+GATES_SYN_UNITS           = top actuator sequencer cordic
 GATES_MODULE.top          = sbd_dpd
-GATES_BLACKBOXES.top      = sbd_chain sbd_engine sbd_regs
-GATES_MODULE.regs         = sbd_regs
+GATES_BLACKBOXES.top      = sbd_chain sbd_engine
 GATES_MODULE.actuator     = sbd_actuator
 GATES_BLACKBOXES.actuator = sbd_act_lane
 GATES_MODULE.sequencer    = sbd_sequencer
@@ -38,7 +37,7 @@ gates-synth-unit:
 # replaced from the command line, for example by the routed one of a layout
 # unit (GATES_NETLISTS.sequencer=build/pnr/sequencer/.../6_final.v).
 GATES_CHECKS             = top actuator sequencer
-GATES_NETLISTS.top       = $(call gates_netlist,top) $(call gates_netlist,regs)
+GATES_NETLISTS.top       = $(call gates_netlist,top)
 GATES_SHELLS.top         = sbd_chain sbd_engine
 GATES_NETLISTS.actuator  = $(call gates_netlist,actuator)
 GATES_SHELLS.actuator    = sbd_act_lane
@@ -53,7 +52,6 @@ gates:
 	status=0; for check in $(GATES_CHECKS); do \
 	  $(MAKE) --no-print-directory gates-check CHECK=$$check || status=1; done; exit $$status
 
-# A shell is the RTL module header with nothing inside
 gates-check:
 	test -n "$(GATES_NETLISTS.$(CHECK))" || { echo "FAIL $(CHECK): no such check"; exit 1; }
 	for netlist in $(GATES_NETLISTS.$(CHECK)) $(GATES_CELLS); do \
@@ -61,8 +59,8 @@ gates-check:
 	rm -rf $(GATES_DIR)/$(CHECK)
 	mkdir -p $(GATES_DIR)/$(CHECK)
 	for module in $(GATES_SHELLS.$(CHECK)); do \
-	  { grep '^`include' rtl/$$module.v; sed -n '/^module /,/^);/p' rtl/$$module.v; echo endmodule; } \
-	    > $(GATES_DIR)/$(CHECK)/$$module.v; done
+	  python3 dv/gates/shell.py rtl/$$module.v $(GATES_NETLISTS.$(CHECK)) > $(GATES_DIR)/$(CHECK)/$$module.v \
+	    || { echo "FAIL $(CHECK): shell of $$module"; exit 1; }; done
 	iverilog -g2005 -I rtl -s tb_gates_$(CHECK) -o $(GATES_DIR)/$(CHECK)/sim.vvp \
 	  dv/gates/tb_gates_$(CHECK).v $(GATES_NETLISTS.$(CHECK)) \
 	  $(GATES_SHELLS.$(CHECK):%=$(GATES_DIR)/$(CHECK)/%.v) $(GATES_CELLS) \
@@ -73,13 +71,15 @@ gates-check:
 	grep -q '^PASS' $(GATES_DIR)/$(CHECK)/sim.txt && ! grep -q '^FAIL' $(GATES_DIR)/$(CHECK)/sim.txt \
 	  || { echo "FAIL $(CHECK)"; exit 1; }
 
-# One top-level case with a unit netlist in place of its RTL, in Verilator
+# One top-level case with a unit netlist in place of its RTL, in Verilator.
+# The platform flip-flop models are swapped for our own there.
 GATES_TOP_UNIT    = cordic
+GATES_TOP_CELLS   = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATES_CELLS)) dv/gates/asap7_flops.v
 GATES_TOP_NETLIST = $(call gates_netlist,$(GATES_TOP_UNIT))
 GATES_TOP_PARAMS  = $(GATES_PARAMS.$(GATES_TOP_UNIT))
 GATES_TOP_CASES   = dir_isolated_peak
 
 gates-top:
 	python3 dv/gates/run_top.py --module $(GATES_MODULE.$(GATES_TOP_UNIT)) \
-	  --netlist $(GATES_TOP_NETLIST) --cells $(GATES_CELLS) --only $(GATES_TOP_CASES) \
+	  --netlist $(GATES_TOP_NETLIST) --cells $(GATES_TOP_CELLS) --only $(GATES_TOP_CASES) \
 	  $(if $(GATES_TOP_PARAMS),--param $(shell echo $(GATES_TOP_PARAMS) | sed 's/\([^ ]*\) \([^ ]*\)/\1=\2/g'))

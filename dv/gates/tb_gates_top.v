@@ -1,7 +1,8 @@
 `timescale 1ns / 10ps
 `include "sbd_defs.vh"
+`include "sbd_regs.vh"
 
-// Reset from X on the top-level netlist with the register netlist inside
+// Reset from X on the top-level netlist, registers included
 module tb_gates_top;
 
   localparam integer RESET_CYCLES = 4;
