@@ -30,7 +30,8 @@ gates-synth-unit:
 	$(MAKE) -C $(GATES_SYN_DIR)/$(UNIT) $(ORFS_ARGS) SBD_STAGE=synth SBD_TOP=$(GATES_MODULE.$(UNIT)) \
 	  SBD_PARAMS="$(GATES_PARAMS.$(UNIT))" SYNTH_BLACKBOXES="$(GATES_BLACKBOXES.$(UNIT))" \
 	  $(if $(GATES_BLACKBOXES.$(UNIT)),SYNTH_HIERARCHICAL=0) \
-	  results/asap7/$(GATES_MODULE.$(UNIT))/base/1_2_yosys.v > $(GATES_SYN_DIR)/$(UNIT)/synth.txt 2>&1
+	  results/asap7/$(GATES_MODULE.$(UNIT))/base/1_2_yosys.v > $(GATES_SYN_DIR)/$(UNIT)/synth.txt 2>&1 \
+	  || { tail -20 $(GATES_SYN_DIR)/$(UNIT)/synth.txt; echo "FAIL synthesis of $(UNIT)"; exit 1; }
 
 # Reset from X in Icarus. Every check names its bench, its netlists and the
 # sub-modules that stay empty shells with floating outputs. A netlist can be
@@ -66,10 +67,11 @@ gates-check:
 	  $(GATES_SHELLS.$(CHECK):%=$(GATES_DIR)/$(CHECK)/%.v) $(GATES_CELLS) \
 	  > $(GATES_DIR)/$(CHECK)/compile.txt 2>&1 || { cat $(GATES_DIR)/$(CHECK)/compile.txt; \
 	  echo "FAIL $(CHECK): compile"; exit 1; }
-	vvp -n $(GATES_DIR)/$(CHECK)/sim.vvp > $(GATES_DIR)/$(CHECK)/sim.txt 2>&1; \
+	timeout 600 vvp -n $(GATES_DIR)/$(CHECK)/sim.vvp > $(GATES_DIR)/$(CHECK)/sim.txt 2>&1; \
 	  cat $(GATES_DIR)/$(CHECK)/sim.txt
 	grep -q '^PASS' $(GATES_DIR)/$(CHECK)/sim.txt && ! grep -q '^FAIL' $(GATES_DIR)/$(CHECK)/sim.txt \
 	  || { echo "FAIL $(CHECK)"; exit 1; }
+	echo "PASS $(CHECK)"
 
 # One top-level case with a unit netlist in place of its RTL, in Verilator.
 # The platform flip-flop models are swapped for our own there.
