@@ -205,3 +205,100 @@ Planned tests
      - retries and skips, alignment at the longest delay, stops before and after the commit
    * - Resets
      - reset in every sequencer step, each interrupt source raised at the top level
+
+Gate level
+----------
+
+Two checks run synthesized netlists. They sit outside CI because they need
+the OpenROAD flow, and ``make gates-synth`` builds their netlists first with
+the project configuration, stopping after Yosys (``build/gates/syn``).
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gates`` starts each netlist from X in Icarus with the ASAP7 RVT cell
+models. The testbench holds ``rst_n`` low for four cycles with every other
+input at X. It then idles the inputs (no beat, no APB transfer, no command,
+settings at random) and checks that every control output is 0 or 1 in each
+of the next 64 cycles. The top-level netlist must also hold every control
+output at 0 from the first clock edge in reset.
+
+The whole block has about four million cells, far too many for Icarus, so we
+check the units that drive the control outputs. A sub-module that does not
+drive one is kept out as a black box in synthesis and left as an empty shell
+in simulation, where its outputs float. A control output that is still known
+cannot depend on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Empty shells
+     - Control outputs checked
+   * - ``sbd_dpd`` with ``sbd_regs``
+     - 16,362
+     - ``sbd_chain``, ``sbd_engine``
+     - ``s_axis_tx_tready``, ``s_axis_obs_tready``, ``s_apb_pready``,
+       ``s_apb_pslverr``, ``irq``, and in reset also ``m_dac_valid`` and
+       ``m_obs_sel``
+   * - ``sbd_actuator``
+     - 2,724
+     - ``sbd_act_lane``
+     - ``m_valid`` (``m_dac_valid`` at the top), ``active_bank``,
+       ``commit_pending``, ``commit_late``, ``resid_inc``, ``sat_pulse``
+   * - ``sbd_sequencer``
+     - 6,812
+     - none
+     - ``obs_sel`` (``m_obs_sel`` at the top) and the 50 other control bits
+       it sends to the engine units and registers
+
+The top level only gates ``m_dac_valid`` and ``m_obs_sel`` with ``rst_n``, so
+after reset they are checked in the actuator and sequencer. A routed netlist
+can take the place of a synthesized one, for example
+``make gates GATES_NETLISTS.sequencer=build/pnr/sequencer/results/asap7/sbd_sequencer/base/6_final.v``.
+
+Netlist in the top-level testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gates-top`` builds the Verilator testbench of ``make test`` with one
+unit netlist in place of the unit's RTL and runs one case against the model.
+The default is the CORDIC in ``dir_isolated_peak``. Each chain has its own
+CORDIC, so all four instances are gates, and the DAC output must match the
+model bit for bit. The netlist is ``sbd_cordic`` with ``USER_W`` = 5, as
+``sbd_cfr_search`` instantiates it (16,979 cells). The netlist is wrapped in a
+module with the RTL name and parameters, and the run stops when an instance
+asks for parameter values the netlist was not built with. ``GATES_TOP_UNIT``,
+``GATES_TOP_NETLIST`` and ``GATES_TOP_CASES`` select another unit, netlist or
+case.
+
+Verilator runs the ASAP7 combinational cell models as they are, but not the
+flip-flop models. In a random run of the CORDIC netlist against its RTL, 178
+of 400 cycles differed in Verilator while Icarus matched every cycle. The
+testbench therefore replaces the four D flip-flops that synthesis uses
+(``DFFHQNx1``, ``DFFHQNx2``, ``DFFHQNx3`` and ``DFFHQx4``) with plain
+behavioural models. A netlist with any other sequential cell fails to build.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Netlists
+     - Result
+   * - ``make gates``
+     - synthesized ``sbd_dpd``, ``sbd_actuator`` and ``sbd_sequencer``
+     - pass, in 7 s
+   * - ``make gates-top``
+     - synthesized ``sbd_cordic`` in ``dir_isolated_peak``
+     - pass, bit for bit, in about 5 minutes with the build
+
+We have seen each check fail. With the reset of one flip-flop removed from a
+copy of the netlist (``access_reg`` in the registers, ``active_bank`` in the
+actuator, ``state_reg[0]`` in the sequencer) ``make gates`` fails, and so
+does a missing netlist. With one XNOR cell of the CORDIC netlist changed to
+XOR, ``dir_isolated_peak`` reports 1,012 mismatching cycles. The routed
+CORDIC of the layout run is built with ``USER_W`` = 1 and stops at the
+parameter check, so it does not yet fit the top-level testbench.

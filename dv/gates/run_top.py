@@ -35,7 +35,7 @@ def file_list(path):
 
 def netlist_ports(text, module):
     """Port declarations of module in a Yosys netlist, in order."""
-    start = re.search(rf"^module {re.escape(module)}\(", text, re.M)
+    start = re.search(rf"^module\s+{re.escape(module)}\s*\(", text, re.M)
     if not start:
         raise SystemExit(f"module {module} not found in the netlist")
     ports = []
@@ -82,8 +82,8 @@ def prepare(args, folder):
     with open(args.netlist) as handle:
         text = handle.read()
     ports = netlist_ports(text, args.module)
-    renamed, count = re.subn(rf"^module {re.escape(args.module)}\(",
-                             f"module {args.module}_netlist(", text, flags=re.M)
+    renamed, count = re.subn(rf"^module\s+{re.escape(args.module)}\s*\(",
+                             f"module {args.module}_netlist (", text, flags=re.M)
     if count != 1:
         raise SystemExit(f"module {args.module} defined {count} times in the netlist")
     params = [tuple(item.split("=", 1)) for item in args.param]
