@@ -266,9 +266,10 @@ unit netlist in place of the unit's RTL and runs one case against the model.
 The default is the CORDIC in ``dir_isolated_peak``. Each chain has its own
 CORDIC, so all four instances are gates, and the DAC output must match the
 model bit for bit. The netlist is ``sbd_cordic`` with ``USER_W`` = 5, as
-``sbd_cfr_search`` instantiates it (16,979 cells). The netlist is wrapped in a
-module with the RTL name and parameters, and the run stops when an instance
-asks for parameter values the netlist was not built with. ``GATES_TOP_UNIT``,
+``sbd_cfr_search`` instantiates it (16,979 cells). The netlist is wrapped in
+the RTL header of the unit, and the run stops when an instance gets ports of
+other widths or asks for other parameter values than the netlist was built
+with. ``GATES_TOP_UNIT``,
 ``GATES_TOP_NETLIST`` and ``GATES_TOP_CASES`` select another unit, netlist or
 case.
 
@@ -293,12 +294,12 @@ Results
      - pass, in 7 s
    * - ``make gates-top``
      - synthesized ``sbd_cordic`` in ``dir_isolated_peak``
-     - pass, bit for bit, in about 5 minutes with the build
+     - pass, bit for bit, in about 2 minutes with the build
 
 We have seen each check fail. With the reset of one flip-flop removed from a
 copy of the netlist (``access_reg`` in the registers, ``active_bank`` in the
 actuator, ``state_reg[0]`` in the sequencer) ``make gates`` fails, and so
 does a missing netlist. With one XNOR cell of the CORDIC netlist changed to
 XOR, ``dir_isolated_peak`` reports 1,012 mismatching cycles. The routed
-CORDIC of the layout run is built with ``USER_W`` = 1 and stops at the
-parameter check, so it does not yet fit the top-level testbench.
+CORDIC of the layout run is built with ``USER_W`` = 1, so it stops at the
+port check and does not yet fit the top-level testbench.

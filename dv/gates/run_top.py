@@ -33,6 +33,17 @@ def file_list(path):
         return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
 
 
+def write(path, text):
+    """Write text unless the file holds it already, and tell whether it changed."""
+    if os.path.exists(path):
+        with open(path) as handle:
+            if handle.read() == text:
+                return False
+    with open(path, "w") as handle:
+        handle.write(text)
+    return True
+
+
 def netlist_ports(text, module):
     """Port declarations of module in a Yosys netlist, in order."""
     start = re.search(rf"^module\s+{re.escape(module)}\s*\(", text, re.M)
@@ -50,25 +61,29 @@ def netlist_ports(text, module):
     return ports
 
 
-def wrapper(module, ports, params):
-    """Module with the RTL name and parameters around the renamed netlist.
+def wrapper(module, rtl, ports, params):
+    """Module with the RTL header of the unit around the renamed netlist.
 
-    The netlist has its parameters fixed by synthesis, so the wrapper stops the
-    simulation when an instance asks for other values.
+    Synthesis fixed the parameters of the netlist, so the wrapper stops the
+    simulation when an instance gets ports of other widths or asks for other
+    parameter values.
     """
-    lines = []
-    if params:
-        lines.append(f"module {module} #(")
-        lines.append(",\n".join(f"    parameter {name} = {value}" for name, value in params))
-        lines.append(") (")
-    else:
-        lines.append(f"module {module} (")
-    lines.append(",\n".join(f"    {direction} wire {width} {name}".replace("  ", " ")
-                            for direction, width, name in ports))
-    lines.append(");")
+    header = re.search(rf"^module\s+{re.escape(module)}\b.*?^\);", rtl, re.M | re.S)
+    if not header:
+        raise SystemExit(f"no header of {module} in its RTL")
+    lines = re.findall(r"^`include.*$", rtl, re.M)
+    lines.append(header.group(0))
     lines.append(f"  {module}_netlist u_netlist (")
     lines.append(",\n".join(f"      .{name}({name})" for _, _, name in ports))
     lines.append("  );")
+    for _, width, name in ports:
+        bits = 1
+        if width:
+            high, low = (int(value) for value in width[1:-1].split(":"))
+            bits = abs(high - low) + 1
+        lines.append(f"  initial if ($bits({name}) != {bits}) "
+                     f"$fatal(1, \"{module}: port {name} has %0d bits, the netlist {bits}\", "
+                     f"$bits({name}));")
     for name, value in params:
         lines.append(f"  initial if ({name} != {value}) "
                      f"$fatal(1, \"{module}: netlist built for {name} = {value}, "
@@ -90,10 +105,10 @@ def prepare(args, folder):
 
     os.makedirs(folder, exist_ok=True)
     netlist = os.path.join(folder, "netlist.v")
-    with open(netlist, "w") as handle:
-        handle.write(renamed)
-    with open(os.path.join(folder, "wrapper.v"), "w") as handle:
-        handle.write(wrapper(args.module, ports, params))
+    changed = write(netlist, renamed)
+    with open(os.path.join(ROOT, "rtl", f"{args.module}.v")) as handle:
+        header = handle.read()
+    changed |= write(os.path.join(folder, "wrapper.v"), wrapper(args.module, header, ports, params))
 
     top, sources, rest = bench_sources()
     if sources[:2] != ["-f", "rtl/sbd.f"]:
@@ -106,16 +121,13 @@ def prepare(args, folder):
     listed += [os.path.abspath(netlist), os.path.abspath(os.path.join(folder, "wrapper.v"))]
     listed += [os.path.abspath(path) for path in args.cells]
     source_file = os.path.join(folder, "sources.f")
-    with open(source_file, "w") as handle:
-        handle.write("\n".join(listed) + "\n")
+    changed |= write(source_file, "\n".join(listed) + "\n")
 
-    # run.py compares the command and the RTL dates only, so a changed netlist
-    # or cell list has to clear the old binary itself.
+    # The build helper may not look into the source list, so a new netlist
+    # clears the old binary here.
     binary = os.path.join(folder, "tb", "obj", "V" + top)
-    if os.path.exists(binary):
-        built = os.path.getmtime(binary)
-        if any(os.path.getmtime(path) > built for path in [args.netlist, source_file] + args.cells):
-            os.remove(binary)
+    if changed and os.path.exists(binary):
+        os.remove(binary)
     return top, ["-f", os.path.relpath(source_file, ROOT)] + sources[2:], rest
 
 
