@@ -1,8 +1,9 @@
-// ASAP7 D flip-flops for Verilator. The platform's UDP models of these cells
-// give wrong results in Verilator 5.052 (a CORDIC netlist that matches its RTL
-// in Icarus does not in Verilator), so the top-level bench uses these and keeps
-// the platform models of every combinational cell. Other sequential cells are
-// left out on purpose, so a netlist that uses one fails to build.
+// ASAP7 D flip-flops for Verilator
+
+// The platform's UDP models of these cells give wrong results in Verilator
+// 5.052, so the top-level testbench uses these beside the platform models of
+// the combinational cells. Other sequential cells are left out on purpose, so
+// a netlist that uses one fails to build.
 
 module DFFHQNx1_ASAP7_75t_R (
     output reg  QN,

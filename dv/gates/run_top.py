@@ -124,10 +124,12 @@ def prepare(args, folder):
     changed |= write(source_file, "\n".join(listed) + "\n")
 
     # The build helper may not look into the source list, so a new netlist
-    # clears the old binary here.
+    # or cell model clears the old binary here.
     binary = os.path.join(folder, "tb", "obj", "V" + top)
-    if changed and os.path.exists(binary):
-        os.remove(binary)
+    if os.path.exists(binary):
+        built = os.path.getmtime(binary)
+        if changed or any(os.path.getmtime(path) > built for path in args.cells):
+            os.remove(binary)
     return top, ["-f", os.path.relpath(source_file, ROOT)] + sources[2:], rest
 
 
