@@ -8,7 +8,7 @@ module tb_gates_top;
   localparam integer RESET_CYCLES = 4;
   localparam integer IDLE_CYCLES = 64;
   localparam integer CH = `SBD_CHAINS;
-  localparam integer RESET_W = 2 * CH + 5 + `SBD_CHAIN_SEL_W;
+  localparam integer RESET_W = 2 * CH + 4 + `SBD_CHAIN_SEL_W;
   localparam integer IDLE_W = CH + 4;
 
   reg                               clk;
