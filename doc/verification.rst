@@ -226,8 +226,8 @@ output at 0 from the first clock edge in reset.
 The whole block has about four million cells, far too many for Icarus, so we
 check the units that drive the control outputs. A sub-module that does not
 drive one is kept out as a black box in synthesis and left as an empty shell
-in simulation, where its outputs float. A control output that is still known
-cannot depend on it.
+in simulation, where its outputs float. A control output that still comes
+out known does not depend on it.
 
 .. list-table::
    :header-rows: 1
@@ -269,9 +269,8 @@ model bit for bit. The netlist is ``sbd_cordic`` with ``USER_W`` = 5, as
 ``sbd_cfr_search`` instantiates it (16,979 cells). The netlist is wrapped in
 the RTL header of the unit, and the run stops when an instance gets ports of
 other widths or asks for other parameter values than the netlist was built
-with. ``GATES_TOP_UNIT``,
-``GATES_TOP_NETLIST`` and ``GATES_TOP_CASES`` select another unit, netlist or
-case.
+with. ``GATES_TOP_UNIT``, ``GATES_TOP_NETLIST`` and ``GATES_TOP_CASES``
+select another unit, netlist or case.
 
 Verilator runs the ASAP7 combinational cell models as they are, but not the
 flip-flop models. In a random run of the CORDIC netlist against its RTL, 178
