@@ -291,6 +291,9 @@ Results
    * - ``make gates``
      - synthesized ``sbd_dpd``, ``sbd_actuator`` and ``sbd_sequencer``
      - pass, in 7 s
+   * - ``make gates GATES_NETLISTS.sequencer=...``
+     - routed ``sbd_sequencer`` of the layout run
+     - pass
    * - ``make gates-top``
      - synthesized ``sbd_cordic`` in ``dir_isolated_peak``
      - pass, bit for bit, in about 2 minutes with the build
