@@ -14,7 +14,12 @@ module sbd_cfr_search_checker (
     input logic [                2:0] alloc2_offset,
     input logic [2*`SBD_CFR_GENS-1:0] gen_busy,
     input logic [                1:0] drop1_inc,
-    input logic [                1:0] drop2_inc
+    input logic [                1:0] drop2_inc,
+    input logic [                6:0] start_count,
+    input logic [ 6*`SBD_CFR_GENS-1:0] busy_count1,
+    input logic [ 6*`SBD_CFR_GENS-1:0] busy_count2,
+    input logic [  `SBD_CFR_GENS-1:0] alloc_hit1,
+    input logic [  `SBD_CFR_GENS-1:0] alloc_hit2
 );
 
   localparam int STAGES = 2;
@@ -38,6 +43,28 @@ module sbd_cfr_search_checker (
   assign alloc_offset[1] = alloc2_offset;
   assign drop_inc[0] = drop1_inc;
   assign drop_inc[1] = drop2_inc;
+
+  logic [6*GENS-1:0] busy_count[STAGES];
+  logic [GENS-1:0] alloc_hit[STAGES];
+
+  assign busy_count[0] = busy_count1;
+  assign busy_count[1] = busy_count2;
+  assign alloc_hit[0] = alloc_hit1;
+  assign alloc_hit[1] = alloc_hit2;
+
+  // Start-up count against the cycles since reset
+  localparam int START_LAST = `SBD_IN_LAT + `SBD_CFR_STAGE_LAT;
+
+  int unsigned since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < AGE_MAX) since_reset <= since_reset + 1;
+  end
+
+  a_start_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_count == 7'(since_reset < START_LAST ? since_reset : START_LAST));
 
   // Enable of the block whose first beat was at the stage input ALLOC_LAT
   // cycles ago, cleared by reset
@@ -70,7 +97,16 @@ module sbd_cfr_search_checker (
       a_busy_time :
       assert property (@(posedge clk) disable iff (!rst_n)
           gen_busy[s*GENS+g] == (gen_age[g] <= BUSY_CYCLES));
+
+      // The busy counter runs down from the allocation
+      a_busy_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          busy_count[s][g*6+:6] == 6'(gen_age[g] > BUSY_CYCLES ? 0 : BUSY_CYCLES + 1 - gen_age[g]));
     end
+
+    a_alloc_hit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_hit[s] == (alloc_valid[s] ? GENS'(1) << alloc_gen[s] : '0));
 
     // Allocations come in the first-beat phase, so one per block at most
     a_block_phase :
@@ -117,4 +153,11 @@ module sbd_cfr_search_checker (
 
 endmodule
 
-bind sbd_cfr_search sbd_cfr_search_checker u_sbd_cfr_search_checker (.*);
+bind sbd_cfr_search sbd_cfr_search_checker u_sbd_cfr_search_checker (
+    .start_count(start_reg),
+    .busy_count1(g_alloc[0].busy_count_reg),
+    .busy_count2(g_alloc[1].busy_count_reg),
+    .alloc_hit1 (g_alloc[0].alloc_hit_reg),
+    .alloc_hit2 (g_alloc[1].alloc_hit_reg),
+    .*
+);

@@ -130,3 +130,156 @@ bind sbd_engine sbd_sequencer_checker u_sequencer_checker (
     .coef_commit (coef_commit),
     .coef_restore(coef_restore)
 );
+
+// Time in each state of the sequencer: it never waits on its own
+module sbd_sequencer_step_checker (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [                     4:0] state,
+    input logic [                     1:0] phase,
+    input logic                            entered,
+    input logic                            committed,
+    input logic [    `SBD_CHAIN_SEL_W-1:0] chain,
+    input logic [                    15:0] settle,
+    input logic [`SBD_RETRY_HOLDOFF_W-1:0] holdoff,
+    input logic [         `SBD_CHAINS-1:0] act_pending,
+    input logic [         `SBD_CHAINS-1:0] commit_busy,
+    input logic                            cap_done,
+    input logic                            align_done,
+    input logic                            corr_done,
+    input logic                            solve_done,
+    input logic                            gen_done,
+    input logic                            compare_done,
+    input logic                            rolled
+);
+
+  localparam int QUIET = `SBD_ACT_LAT + 5;
+
+  localparam logic [4:0] ST_IDLE = 5'd0;
+  localparam logic [4:0] ST_SELECT = 5'd1;
+  localparam logic [4:0] ST_CAP_QUIET = 5'd2;
+  localparam logic [4:0] ST_CAP_RUN = 5'd3;
+  localparam logic [4:0] ST_CAP_HOLDOFF = 5'd4;
+  localparam logic [4:0] ST_ALIGN = 5'd5;
+  localparam logic [4:0] ST_CORRELATE = 5'd6;
+  localparam logic [4:0] ST_SOLVE = 5'd7;
+  localparam logic [4:0] ST_GEN_WAIT = 5'd8;
+  localparam logic [4:0] ST_GEN = 5'd9;
+  localparam logic [4:0] ST_VERIFY_READ = 5'd10;
+  localparam logic [4:0] ST_VERIFY_E = 5'd11;
+  localparam logic [4:0] ST_VERIFY_X = 5'd12;
+  localparam logic [4:0] ST_VERIFY_SUMS = 5'd13;
+  localparam logic [4:0] ST_COMMIT_WAIT = 5'd14;
+  localparam logic [4:0] ST_SWAP = 5'd15;
+  localparam logic [4:0] ST_SWAP_WAIT = 5'd16;
+  localparam logic [4:0] ST_SWAP_SETTLE = 5'd17;
+  localparam logic [4:0] ST_DECIDE = 5'd18;
+  localparam logic [4:0] ST_ROLL_WAIT = 5'd19;
+  localparam logic [4:0] ST_ROLL_SWAP = 5'd20;
+  localparam logic [4:0] ST_ROLL_SWAP_WAIT = 5'd21;
+  localparam logic [4:0] ST_FINISH = 5'd22;
+  localparam logic [4:0] ST_INIT_WAIT = 5'd23;
+  localparam logic [4:0] ST_INIT_GEN = 5'd24;
+  localparam logic [4:0] ST_INIT_SWAP = 5'd25;
+  localparam logic [4:0] ST_INIT_SWAP_WAIT = 5'd26;
+  localparam logic [4:0] ST_INIT_END = 5'd27;
+
+  logic [4:0] state_before;
+  logic [1:0] phase_before;
+  logic running_before;
+  logic [16:0] stay;
+  logic [16:0] timed_limit;
+  logic [7:0] calm;
+  logic answered;
+  logic flag_clear;
+  logic single;
+
+  always_ff @(posedge clk) begin
+    state_before   <= state;
+    phase_before   <= phase;
+    running_before <= rst_n;
+    stay           <= !rst_n || state != state_before ? 17'd1 : stay + 17'd1;
+    if (state != state_before) timed_limit <= 17'(state == ST_CAP_HOLDOFF ? holdoff : settle) + 17'd1;
+    calm <= state != ST_CAP_QUIET || entered || act_pending[chain] ? 8'd0 :
+        calm == 8'hFF ? calm : calm + 8'd1;
+  end
+
+  // Answers the current state waits for
+  always_comb begin
+    case (state)
+      ST_CAP_RUN: answered = cap_done;
+      ST_ALIGN: answered = align_done;
+      ST_CORRELATE, ST_VERIFY_READ: answered = corr_done;
+      ST_SOLVE: answered = solve_done;
+      ST_GEN, ST_INIT_GEN: answered = gen_done;
+      ST_DECIDE: answered = rolled || compare_done;
+      default: answered = 1'b0;
+    endcase
+  end
+
+  assign flag_clear = (state == ST_GEN_WAIT || state == ST_COMMIT_WAIT ||
+      state == ST_INIT_WAIT || (state == ST_ROLL_WAIT && committed)) && !commit_busy[chain] ||
+      (state == ST_SWAP_WAIT || state == ST_ROLL_SWAP_WAIT || state == ST_INIT_SWAP_WAIT) &&
+      !act_pending[chain];
+  assign single = state == ST_VERIFY_E || state == ST_VERIFY_X || state == ST_VERIFY_SUMS ||
+      state == ST_SWAP || state == ST_ROLL_SWAP || state == ST_FINISH || state == ST_INIT_SWAP ||
+      state == ST_INIT_END || (state == ST_ROLL_WAIT && !committed);
+
+  a_entered :
+  assert property (@(posedge clk) disable iff (!rst_n || !running_before)
+      entered == (state != state_before || phase != phase_before))
+  else $error("entered flag out of step with the state");
+
+  a_leave_on_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) answered |=> state != $past(state))
+  else $error("state %0d kept after its unit answered", $past(state));
+
+  a_leave_on_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_clear |=> state != $past(state))
+  else $error("state %0d kept after its commit flag cleared", $past(state));
+
+  a_single_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) single |=> state != $past(state))
+  else $error("state %0d kept for a second cycle", $past(state));
+
+  a_timed_stay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == ST_SELECT || state == ST_SWAP_SETTLE || state == ST_CAP_HOLDOFF) &&
+      state == state_before |-> stay <= timed_limit)
+  else $error("state %0d held past its timer", state);
+
+  a_quiet_stay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_CAP_QUIET |-> calm <= 8'(QUIET))
+  else $error("quiet wait held past %0d calm cycles", QUIET);
+
+  a_uncommitted :
+  assert property (@(posedge clk) disable iff (!rst_n) !(committed && (state == ST_SELECT ||
+      (state >= ST_CAP_QUIET && state <= ST_ALIGN && phase != 2'd2) ||
+      (state >= ST_CORRELATE && state <= ST_GEN) ||
+      (state >= ST_VERIFY_READ && state <= ST_VERIFY_SUMS && phase == 2'd1) ||
+      state == ST_COMMIT_WAIT || state == ST_SWAP)))
+  else $error("committed flag set before the swap");
+
+endmodule
+
+bind sbd_sequencer sbd_sequencer_step_checker u_step_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .state       (state_reg),
+    .phase       (phase_reg),
+    .entered     (entered_reg),
+    .committed   (committed_reg),
+    .chain       (chain_reg),
+    .settle      (settle),
+    .holdoff     (holdoff),
+    .act_pending (act_pending),
+    .commit_busy (commit_busy),
+    .cap_done    (cap_done),
+    .align_done  (align_done),
+    .corr_done   (corr_done),
+    .solve_done  (solve_done),
+    .gen_done    (gen_done),
+    .compare_done(compare_done),
+    .rolled      (rolled_reg)
+);
