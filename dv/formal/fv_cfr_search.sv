@@ -103,6 +103,10 @@ module fv_cfr_search #(
 
   assign checking = rst_n && !first;
 
+  always_comb begin
+    if (checking) a_start_count : assert (dut.start_reg == (age < 7'(`SBD_IN_LAT + `SBD_CFR_STAGE_LAT) ? age : 7'(`SBD_IN_LAT + `SBD_CFR_STAGE_LAT)));
+  end
+
   // Spec model of both stages
   for (genvar s = 0; s < 2; s++) begin : g_model
     wire [2*LANES*NARROW_W-1:0] narrow = s == 0 ? s1_narrow : s2_narrow;
@@ -234,6 +238,26 @@ module fv_cfr_search #(
 
     always_comb begin
       for (int g = 0; g < GENS; g++) model_busy[g] = since[g] != 6'(REUSE) && since[g] != 6'd0;
+    end
+
+    // Invariants that tie the unit's busy counters and start-up count to
+    // the model, so that the proof closes by induction
+    wire [5:0] busy_count[GENS];
+    wire [GENS-1:0] alloc_hit = dut.g_alloc[s].alloc_hit_reg;
+
+    for (genvar g = 0; g < GENS; g++) begin : g_count
+      assign busy_count[g] = dut.g_alloc[s].busy_count_reg[g*6+:6];
+
+      always_comb begin
+        if (checking) begin
+          a_since_range : assert (since[g] >= 6'd1 && since[g] <= 6'(REUSE));
+          a_busy_count : assert (busy_count[g] == 6'(REUSE) - since[g]);
+        end
+      end
+    end
+
+    always_comb begin
+      if (checking) a_alloc_hit : assert (alloc_hit == (alloc_valid[s] ? GENS'(1) << alloc_gen[s] : '0));
     end
 
     logic expect_alloc;

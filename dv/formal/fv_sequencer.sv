@@ -204,7 +204,7 @@ module fv_sequencer #(
       .done (compare_done)
   );
 
-  // Commit flags of the chains. A swap is pending only after a request,
+  // Commit flags of the chains. A swap becomes pending only with a request,
   // software requests never come while the chain is locked or in its
   // capture window, and both flags clear within CLEAR cycles.
   logic [CH-1:0] pending_before;
@@ -225,7 +225,8 @@ module fv_sequencer #(
 
   always_comb begin
     assume ((software_commit & closed_before) == '0 || first);
-    assume ((act_pending & ~pending_before & ~request_before) == '0 || first);
+    assume ((act_pending & ~pending_before & ~request_before & ~(commit_req | software_commit)) ==
+            '0 || first);
     assume ((act_pending & ~commit_busy) == '0);
     for (int k = 0; k < CH; k++) begin
       assume (pending_run[k] < 8'(CLEAR) || !act_pending[k]);
