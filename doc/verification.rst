@@ -25,7 +25,11 @@ Checkers
    * - ``sbd_actuator_checker``
      - no sample mixes two banks, swap exactly at the point, pending timing, no write to the active bank
    * - ``sbd_cfr_search_checker``
-     - one allocation per stage and block, never a busy generator, busy window, enable per block
+     - one allocation per stage and block, never a busy generator, busy window, enable per block, busy counters and start-up count
+   * - ``sbd_sequencer_step_checker``
+     - every state is left in the cycle after its unit answers or its commit flag clears, and timed states keep to their timer
+   * - ``sbd_ownership_checker``
+     - one writer per chain table, no software commit out of a capture window, no swap during a capture, writes to engine-owned resources refused and without effect
    * - ``sbd_cfr_cancel_checker``
      - 128 taps per allocation, no allocation on a playing generator, no pulse write while playing
    * - Testbench bound check
@@ -132,6 +136,40 @@ observation receiver model of the testbench description around ``sbd_dpd``.
      - the verify capture holds the actuator input, not its output
    * - ``commit_during_capture``
      - a software commit is held until the capture window has passed
+
+Formal proofs
+-------------
+
+``make formal`` runs four SymbiYosys proofs, each kept under five minutes.
+Their properties are also in the bound checkers above, so the simulations
+check them at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Mode
+     - What it shows
+   * - ``actuator``
+     - k-induction, depth 6
+     - bank choice at the commit point for every lane, pending and late flags, writes only to the shadow bank
+   * - ``cfr_search``
+     - BMC from reset, depth 48
+     - allocation, lowest free generator, offset and drops of both stages against a model, with 2-bit samples and 3-bit thresholds
+   * - ``sequencer``
+     - k-induction, depth 28
+     - an iteration ends within 266 cycles of select and an initialise within 22, when the units answer within 4 cycles, the commit flags clear within 4, ``SETTLE`` and the hold-off are at most 3 and ``RETRY`` allows at most 2 tries
+   * - ``ownership``
+     - k-induction, depth 6
+     - software and engine never write the tables of one chain in the same step, commits are held out of captures, and writes to engine-owned resources answer ``pslverr`` and change nothing
+
+For other settings the bound of the sequencer proof is the sum of the longest
+stays along the longest path, with every capture repeated once per try.
+Select and the settle after the swap take at most 2 + ``SETTLE`` cycles, the
+hold-off 2 + its count, the quiet wait 18 + the flag time, every unit step
+1 + the unit time, every flag wait 1 + the flag time, and every other state
+one cycle. The reductions and assumptions of each proof are listed in the
+readme of the formal proofs.
 
 Planned tests
 -------------
