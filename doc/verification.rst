@@ -154,8 +154,8 @@ check them at full size.
      - k-induction, depth 6
      - bank choice at the commit point for every lane, pending and late flags, writes only to the shadow bank
    * - ``cfr_search``
-     - BMC from reset, depth 48
-     - allocation, lowest free generator, offset and drops of both stages against a model, with 2-bit samples and 3-bit thresholds
+     - BMC from reset, depth 52
+     - allocation, lowest free generator, offset and drops of stage 1 against a model up to a drop with all generators busy, with 2-bit samples and 3-bit thresholds
    * - ``sequencer``
      - k-induction, depth 28
      - an iteration ends within 266 cycles of select and an initialise within 22, when the units answer within 4 cycles, the commit flags clear within 4, ``SETTLE`` and the hold-off are at most 3 and ``RETRY`` allows at most 2 tries

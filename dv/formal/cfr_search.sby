@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 48
+depth 52
 
 [engines]
 smtbmc bitwuzla
