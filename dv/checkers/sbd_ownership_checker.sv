@@ -71,7 +71,7 @@ module sbd_ownership_checker (
   assign locked_commit = on_chain && offset == `SBD_REG_COMMIT && commit_lock[page_chain];
   assign refused = access && (owned_write || locked_commit);
 
-  // One writer per chain: software outside the locked steps, the engine inside them
+  // One writer per chain, software outside the locked steps and the engine inside them
   a_software_table_free :
   assert property (@(posedge clk) disable iff (!rst_n) (software_write & commit_lock) == '0)
   else $error("software table write to locked chains %b", software_write & commit_lock);

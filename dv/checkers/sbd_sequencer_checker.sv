@@ -131,7 +131,7 @@ bind sbd_engine sbd_sequencer_checker u_sequencer_checker (
     .coef_restore(coef_restore)
 );
 
-// Time in each state of the sequencer: it never waits on its own
+// Time in each state of the sequencer, which never waits on its own
 module sbd_sequencer_step_checker (
     input logic                            clk,
     input logic                            rst_n,

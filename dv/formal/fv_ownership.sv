@@ -440,7 +440,7 @@ module fv_ownership (
 
   always_comb begin
     if (checking) begin
-      // One writer per chain: software outside the locked steps, the engine inside them
+      // One writer per chain, software outside the locked steps and the engine inside them
       a_software_table_free : assert ((software_write & commit_lock) == '0);
       a_engine_table_locked : assert ((engine_table_write & ~(commit_lock & owned)) == '0);
       a_engine_table_quiet : assert ((engine_table_write & act_pending) == '0);
