@@ -140,7 +140,7 @@ observation receiver model of the testbench description around ``sbd_dpd``.
 Formal proofs
 -------------
 
-``make formal`` runs four SymbiYosys proofs, each kept under five minutes.
+``make formal`` runs five SymbiYosys proofs, each kept under five minutes.
 Their properties are also in the bound checkers above, so the simulations
 check them at full size.
 
@@ -156,6 +156,9 @@ check them at full size.
    * - ``cfr_search``
      - BMC from reset, depth 52
      - allocation, lowest free generator, offset and drops of stage 1 against a model up to a drop with all generators busy, with 2-bit samples and 3-bit thresholds
+   * - ``cfr_alloc``
+     - PDR, unbounded
+     - lowest free generator, never a busy generator, block phase and busy windows of both stages, without the checks that need the datapath
    * - ``sequencer``
      - k-induction, depth 28
      - an iteration ends within 266 cycles of select and an initialise within 22, when the units answer within 4 cycles, the commit flags clear within 4, ``SETTLE`` and the hold-off are at most 3 and ``RETRY`` allows at most 2 tries

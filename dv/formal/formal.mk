@@ -1,5 +1,5 @@
 # SymbiYosys proofs, each failing the target unless it passes
-FORMAL_PROOFS := actuator cfr_search sequencer ownership
+FORMAL_PROOFS := actuator cfr_search cfr_alloc sequencer ownership
 
 .PHONY: formal
 formal:

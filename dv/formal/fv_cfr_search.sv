@@ -3,7 +3,8 @@
 
 module fv_cfr_search #(
     parameter int NARROW_W = 2,
-    parameter int THR_W = 3
+    parameter int THR_W = 3,
+    parameter bit PICK_CHECKS = 1
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -272,12 +273,12 @@ module fv_cfr_search #(
     assign settled = checking && age >= 7'(ALLOC_LAT + 2);
 
     always_comb begin
-      if (settled) begin
+      if (settled && PICK_CHECKS) begin
         a_alloc : assert (alloc_valid[s] == expect_alloc);
         a_drop : assert (drop_inc[s] == expect_drop);
-        if (alloc_valid[s]) a_lowest_free : assert (alloc_gen[s] == lowest_free);
         if (alloc_valid[s]) a_offset : assert (alloc_offset[s] == due_pick_offset);
       end
+      if (settled && alloc_valid[s]) a_lowest_free : assert (alloc_gen[s] == lowest_free);
       if (checking) begin
         if (alloc_valid[s]) a_not_busy : assert (alloc_gen[s] < 3'(GENS) && free[alloc_gen[s]]);
         if (alloc_valid[s]) a_block_phase : assert (block_first);
