@@ -3,7 +3,8 @@
 
 module fv_cfr_search #(
     parameter int NARROW_W = 2,
-    parameter int THR_W = 3
+    parameter int THR_W = 3,
+    parameter bit PICK_CHECKS = 1
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -102,6 +103,13 @@ module fv_cfr_search #(
   logic checking;
 
   assign checking = rst_n && !first;
+
+  // Start-up count of the unit
+  localparam logic [6:0] START_LAST = 7'(`SBD_IN_LAT + `SBD_CFR_STAGE_LAT);
+
+  always_comb begin
+    if (checking) a_start_count : assert (dut.start_reg == (age < START_LAST ? age : START_LAST));
+  end
 
   // Spec model of both stages
   for (genvar s = 0; s < 2; s++) begin : g_model
@@ -236,6 +244,23 @@ module fv_cfr_search #(
       for (int g = 0; g < GENS; g++) model_busy[g] = since[g] != 6'(REUSE) && since[g] != 6'd0;
     end
 
+    // The busy counters and the allocation register against the model. With
+    // these and the start-up count the checks are inductive at 40 steps.
+    wire [5:0] busy_count[GENS];
+    wire [GENS-1:0] alloc_hit = dut.g_alloc[s].alloc_hit_reg;
+
+    for (genvar g = 0; g < GENS; g++) begin : g_count
+      assign busy_count[g] = dut.g_alloc[s].busy_count_reg[g*6+:6];
+
+      always_comb begin
+        if (checking) a_busy_count : assert (busy_count[g] == 6'(REUSE) - since[g]);
+      end
+    end
+
+    always_comb begin
+      if (checking) a_alloc_hit : assert (alloc_hit == (alloc_valid[s] ? GENS'(1) << alloc_gen[s] : '0));
+    end
+
     logic expect_alloc;
     logic [1:0] expect_drop;
 
@@ -248,12 +273,12 @@ module fv_cfr_search #(
     assign settled = checking && age >= 7'(ALLOC_LAT + 2);
 
     always_comb begin
-      if (settled) begin
+      if (settled && PICK_CHECKS) begin
         a_alloc : assert (alloc_valid[s] == expect_alloc);
         a_drop : assert (drop_inc[s] == expect_drop);
-        if (alloc_valid[s]) a_lowest_free : assert (alloc_gen[s] == lowest_free);
         if (alloc_valid[s]) a_offset : assert (alloc_offset[s] == due_pick_offset);
       end
+      if (settled && alloc_valid[s]) a_lowest_free : assert (alloc_gen[s] == lowest_free);
       if (checking) begin
         if (alloc_valid[s]) a_not_busy : assert (alloc_gen[s] < 3'(GENS) && free[alloc_gen[s]]);
         if (alloc_valid[s]) a_block_phase : assert (block_first);
