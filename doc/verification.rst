@@ -233,13 +233,13 @@ readme of the formal proofs.
 Loop control cases
 ------------------
 
-The suite ``loop_control`` (``dv/tests/loop_control.py``) runs these cases
-on the closed-loop bench with the receiver noise off. They use chain 0 with
-near-identity coefficients whose tables are loaded in both banks. A stop is
-written at most 18 cycles after its step begins, and the shortest step
-(decide) lasts about 200 cycles, so every stop lands in the step it names.
-Each case reads the current, previous and pending coefficients back and compares the DAC beats of a dump with the actuator
-model of the tables of the old coefficients.
+The suite ``loop_control`` (``dv/tests/loop_control.py``) runs these cases on
+the closed-loop bench with the receiver noise off. They use chain 0 with near-
+identity coefficients whose tables are loaded in both banks. A stop is written
+at most 18 cycles after its step begins, and the shortest step (decide) lasts
+about 200 cycles, so every stop lands in the step it names. Each case reads
+the current, previous and pending coefficients back and compares the DAC beats
+of a dump with the actuator model of the tables of the old coefficients.
 
 .. list-table::
    :header-rows: 1
