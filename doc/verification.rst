@@ -271,9 +271,10 @@ of a dump with the actuator model of the tables of the old coefficients.
      - every verify-before capture below ``LOW_POWER`` leaves the tables and
        coefficients as they were, after exactly the ``RETRY`` tries
    * - ``control_verify_error``
-     - CFR switched off in the commit step raises the verify error (which the
-       NumPy PA model confirms first), so the iteration rolls back, and the DAC
-       output before and after matches the model
+     - with ``VERIFY_MARGIN`` at 5 %, CFR switched off in the commit step
+       raises the verify error (which the NumPy PA model confirms first), so
+       the iteration rolls back, and the DAC output before and after matches
+       the model
    * - ``control_reset_capture``, ``_correlate``, ``_commit``
      - a reset in that step, with a read set up in the first cycle after it, returns
        the registers and the beat counter to their reset values, and every

@@ -36,7 +36,10 @@ REG_LOW_POWER = 0x058
 REG_RETRY = 0x050
 REG_DISCARD_LOWPWR = 0x08C
 RESET_RETRY = 0x04000003
-RESET_VERIFY_MARGIN = 3277
+# The error case runs at a 5 % verify margin, below the reset value, so the
+# rise that switching CFR off gives is enough to roll back
+REG_VERIFY_MARGIN = 0x070
+ERROR_VERIFY_MARGIN = 3277
 RESET_LOW_POWER = 0x00100000
 
 # The refinement runs inside the solve step, so it is stopped there with REFINE steps set
@@ -342,6 +345,7 @@ def verify_script(kind):
     settle_and_dump(script, "before")
     if kind == "error":
         script.write(lc.REG_MU, SMALL_MU)
+        script.write(REG_VERIFY_MARGIN, ERROR_VERIFY_MARGIN)
     script.write(REG_DISCARD_LOWPWR, 0)
     start_single(script)
     wait_step(script, "verify", STEP_GENERATE if kind == "discard_before" else STEP_COMMIT)
@@ -401,7 +405,7 @@ def check_verify(groups, check, windows, kind):
         with_cfr = verify_ratio(loop.model_drive(beats), coef)
         without = verify_ratio(beats, coef)
         # A damped step shrinks the error by (1 - MU)^2 at most, so the rise must beat that too
-        margin = (1 + RESET_VERIFY_MARGIN / 2 ** 16) / (1 - SMALL_MU / 2 ** 15) ** 2
+        margin = (1 + ERROR_VERIFY_MARGIN / 2 ** 16) / (1 - SMALL_MU / 2 ** 15) ** 2
         check("verify/model_error_rises", without > margin * with_cfr,
               f"model E/X {10 * np.log10(with_cfr):.1f} dB with CFR, "
               f"{10 * np.log10(without):.1f} dB without")
