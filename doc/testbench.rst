@@ -110,6 +110,12 @@ changes or when an RTL file or any file in the dependency list that
 Verilator wrote for the last build is newer than the binary, so an edit of
 ``tb_common.svh`` rebuilds both top-level benches.
 
+Every closed-loop suite runs the same ``tb_loop`` build in ``build/loop``,
+with the interrupt monitor bound in, and writes its case folders below
+``build/loop/cases``. The suites start side by side under ``run.py``, so the
+build holds a file lock: the first suite builds and the others wait for it
+and then find the binary up to date.
+
 Power amplifier
 ---------------
 
@@ -426,4 +432,5 @@ Interrupt monitor
 ``irq`` to ``irq.txt`` in the case folder, as the cycle and the new level.
 It samples on the falling edge, as the testbench does for APB read data, and
 its cycle count is that of the testbench, so a level can be matched to the
-``IRQ_STATUS`` read in the same cycle. Only the corner cases build it in.
+``IRQ_STATUS`` read in the same cycle. Every closed-loop case writes the
+file, and the corner cases check ``irq`` against it.

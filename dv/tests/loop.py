@@ -64,39 +64,59 @@ ANY = 0
 
 
 class Script(Program):
-    """APB program with the extra commands of tb_loop."""
+    """APB program with the extra commands of tb_loop, and labels for the analysis."""
 
     def __init__(self):
         super().__init__()
-        self.extra = []
         self.waits = 0
+        self.labels = []
+        self.wait_labels = []
+        self.dump_tags = []
+        self.refused = set()
 
-    def read(self, addr, mask=ANY, value=0):
+    def write(self, addr, data, err=False):
+        if err:
+            self.refused.add(len(self.cmds))
+        super().write(addr, data)
+
+    def read(self, addr, mask=ANY, value=0, label=None, err=False):
+        if err:
+            self.refused.add(len(self.cmds))
         self.cmds.append(("R", self.cycle, addr, value, mask))
+        self.labels.append(label)
         self.cycle += 2
 
-    def wait(self, addr, mask, value, timeout, not_equal=False):
+    def wait(self, addr, mask, value, timeout, not_equal=False, label=None):
         self.cmds.append(("WAITNZ" if not_equal else "WAIT", self.cycle, addr, mask, value, timeout))
+        self.wait_labels.append(label)
         self.waits += timeout
         self.cycle += 2
 
-    def dump(self, length, chains=0xF):
+    def dump(self, length, chains=0xF, tag=None):
         self.cmds.append(("DUMP", self.cycle, length, chains))
+        self.dump_tags.append(tag)
         self.cycle += length
+
+    def reset(self, length):
+        self.cmds.append(("RST", self.cycle, length))
+        self.cycle += length + 1
 
     def text(self):
         lines = []
-        for command in self.cmds:
+        for index, command in enumerate(self.cmds):
             kind, cycle = command[0], command[1]
+            err = int(index in self.refused)
             if kind == "W":
-                lines.append(f"W {cycle} {command[2]:04x} {command[3] & 0xFFFFFFFF:08x} f 0")
+                lines.append(f"W {cycle} {command[2]:04x} {command[3] & 0xFFFFFFFF:08x} f {err}")
             elif kind == "R":
-                lines.append(f"R {cycle} {command[2]:04x} {command[3]:08x} {command[4]:08x} 0")
+                lines.append(f"R {cycle} {command[2]:04x} {command[3]:08x} {command[4]:08x} {err}")
             elif kind == "WAIT":
                 lines.append(f"WAIT {cycle} {command[2]:04x} {command[3]:08x} {command[4]:08x} "
                              f"{command[5]}")
             elif kind == "WAITNZ":
                 lines.append(f"WAITNZ {cycle} {command[2]:04x} {command[3]:08x} {command[5]}")
+            elif kind == "RST":
+                lines.append(f"RST {cycle} {command[2]}")
             else:
                 lines.append(f"DUMP {cycle} {command[2]} {command[3]:x}")
         return "\n".join(lines) + "\n"
@@ -210,52 +230,45 @@ CASES = {
 }
 
 
-def write_case(name):
+# Build and run
+
+def build():
+    """The closed-loop bench with the irq monitor, shared by every closed-loop suite."""
+    # Suites start side by side, so the first one builds and the others wait for it
+    os.makedirs(BUILD, exist_ok=True)
+    with open(os.path.join(BUILD, "build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        sources = ["-f", "rtl/sbd.f"] + sorted(glob.glob("dv/checkers/*.sv", root_dir=ROOT))
+        sources += ["dv/tb/tb_pa.sv", "dv/tb/tb_orx.sv", "dv/tb/tb_loop.sv", "dv/tb/tb_irq_log.sv"]
+        # The loop runs for millions of cycles: -O1 costs about 40 s more to build
+        # than -O0 and runs about six times faster
+        return run.verilator_build(ROOT, BUILD, "tb_loop", sources,
+                                   "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+
+
+def write_case(name, script, stimulus=stimulus):
     folder = os.path.join(BUILD, "cases", name)
     os.makedirs(folder, exist_ok=True)
-    stims = []
     for chain in range(CHAINS):
-        beats, valid = stimulus(chain, CASES[name]["tdd"])
-        write_stimulus(folder, chain, beats, valid)
-        stims.append((beats, valid))
-    script = CASES[name]["script"]()
+        write_stimulus(folder, chain, *stimulus(chain))
     with open(os.path.join(folder, "cmds.txt"), "w") as handle:
         handle.write(script.text())
     cycles = script.cycle + 2
     with open(os.path.join(folder, "meta.txt"), "w") as handle:
         handle.write(f"cycles {cycles}\nwatchdog {cycles + script.waits}\n")
-    return folder, stims
+    return folder
 
 
-# Build and run
-
-def build():
-    # Cases may run side by side, so one build at a time
-    os.makedirs(BUILD, exist_ok=True)
-    with open(os.path.join(BUILD, "build.lock"), "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        return build_locked()
-
-
-def build_locked():
-    sources = ["-f", "rtl/sbd.f"] + sorted(glob.glob("dv/checkers/*.sv", root_dir=ROOT))
-    sources += ["dv/tb/tb_pa.sv", "dv/tb/tb_orx.sv", "dv/tb/tb_loop.sv"]
-    # The loop runs for millions of cycles: -O1 costs about 40 s more to build
-    # than -O0 and runs about six times faster
-    return run.verilator_build(ROOT, BUILD, "tb_loop", sources,
-                               "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
-
-
-def simulate(binary, folder, name):
+def simulate(binary, folder, name, plusargs=(), timeout=SIM_TIMEOUT):
     command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
-               "+verilator+quiet"]
+               "+verilator+quiet", *plusargs]
     start = time.time()
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
-                                timeout=SIM_TIMEOUT)
+                                timeout=timeout)
         log = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
-        log = f"FAIL {name} timeout after {SIM_TIMEOUT} s\n"
+        log = f"FAIL {name} timeout after {timeout} s\n"
     elapsed = time.time() - start
     with open(os.path.join(folder, "sim.log"), "w") as handle:
         handle.write(log)
@@ -265,6 +278,37 @@ def simulate(binary, folder, name):
         errors = [line for line in log.splitlines() if "%Error" in line or "Assertion" in line]
         verdict = f"FAIL {name} " + (errors[0] if errors else "no verdict")
     return verdict, elapsed
+
+
+def case_arguments(parser, cases):
+    parser.add_argument("--only", choices=sorted(cases), action="append",
+                        help="run this case only, can be repeated")
+    parser.add_argument("--skip", choices=sorted(cases), action="append", default=[],
+                        help="leave this case out, can be repeated")
+    return parser
+
+
+def chosen(args, cases):
+    return [name for name in args.only or cases if name not in args.skip]
+
+
+def run_cases(names, run_case):
+    """Build once, then run_case(binary, name) for every name, which returns its failed checks."""
+    binary = build()
+    if binary is None:
+        print(f"0 passed, {len(names)} failed")
+        return 1
+    passed = failed = 0
+    for name in names:
+        failures = run_case(binary, name)
+        if failures:
+            failed += 1
+            print(f"FAIL {name} {', '.join(failures[:8])}")
+        else:
+            passed += 1
+            print(f"PASS {name}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 # Results
@@ -452,32 +496,23 @@ def check_adapt(folder, stims, check):
 CHECKERS = {"baseline": check_baseline, "adapt": check_adapt}
 
 
+def run_case(binary, name):
+    case = CASES[name]
+    stims = [stimulus(chain, case["tdd"]) for chain in range(CHAINS)]
+    folder = write_case(name, case["script"](), stims.__getitem__)
+    verdict, elapsed = simulate(binary, folder, name)
+    print(f"{name}: {verdict} ({elapsed:.0f} s)")
+    check = Checks()
+    check("simulation", verdict.startswith("PASS"), verdict)
+    CHECKERS[name](folder, stims, check)
+    return check.failed
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("cases", nargs="*", default=["baseline"], choices=sorted(CASES),
                         help="cases to run, baseline by default")
-    args = parser.parse_args()
-
-    binary = build()
-    if binary is None:
-        print("0 passed, 1 failed")
-        return 1
-    passed = failed = 0
-    for name in args.cases:
-        folder, stims = write_case(name)
-        verdict, elapsed = simulate(binary, folder, name)
-        print(f"{name}: {verdict} ({elapsed:.0f} s)")
-        check = Checks()
-        check("simulation", verdict.startswith("PASS"), verdict)
-        CHECKERS[name](folder, stims, check)
-        if check.failed:
-            failed += 1
-            print(f"FAIL {name} {', '.join(check.failed[:8])}")
-        else:
-            passed += 1
-            print(f"PASS {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return run_cases(parser.parse_args().cases, run_case)
 
 
 if __name__ == "__main__":

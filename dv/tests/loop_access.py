@@ -19,30 +19,6 @@ OTHER_TAPS = 0x01234567
 MEMORIES = 7
 
 
-class Script(lr.Script):
-    """Script whose writes and reads carry the pslverr they must answer."""
-
-    def __init__(self):
-        super().__init__()
-        self.refused = set()
-
-    def write(self, addr, data, err=False):
-        if err:
-            self.refused.add(len(self.cmds))
-        super().write(addr, data)
-
-    def read(self, addr, mask=loop.ANY, value=0, label=None, err=False):
-        if err:
-            self.refused.add(len(self.cmds))
-        super().read(addr, mask, value, label)
-
-    def text(self):
-        lines = super().text().splitlines()
-        for index in self.refused:
-            lines[index] = lines[index][:-1] + "1"
-        return "\n".join(lines) + "\n"
-
-
 def chain(chain_index, name):
     return H.SBD_CHAIN_REG(chain_index, getattr(H, "SBD_REG_" + name))
 
@@ -135,7 +111,7 @@ def start_correlate(script):
 
 def refused_read_script():
     """Reads of the engine memories that are refused while the engine runs."""
-    script = Script()
+    script = loop.Script()
     lr.configure(script)
     lr.prepare_chain(script, OWNED, lc.coefficients(lc.RESET_TAPS, 50))
     start_correlate(script)
@@ -148,7 +124,7 @@ def refused_read_script():
     return script
 
 
-def check_refused_read(groups, check, folder, stims):
+def check_refused_read(groups, check, folder):
     regs = groups["busy"]["regs"]
     for name in ("correlate", "still_running"):
         check(f"busy/{name}", regs[name] & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_CORRELATE,
@@ -156,7 +132,7 @@ def check_refused_read(groups, check, folder, stims):
 
 
 def access_script():
-    script = Script()
+    script = loop.Script()
     lr.configure(script)
     coef = lc.coefficients(lc.RESET_TAPS, 50)
     lr.prepare_chain(script, OWNED, coef)
@@ -200,7 +176,7 @@ def access_script():
     return script
 
 
-def check_access(groups, check, folder, stims):
+def check_access(groups, check, folder):
     # Every value and pslverr above is compared by the bench as it is read
     regs = groups["busy"]["regs"]
     check("busy/correlate", regs["correlate"] & H.SBD_SEQ_STATUS_STEP_MASK
@@ -216,29 +192,14 @@ CASES = {
 }
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", choices=sorted(CASES), action="append",
-                        help="run this case only, can be repeated")
-    args = parser.parse_args()
+def run_case(binary, name):
+    make_script, checker = CASES[name]
+    return lc.run_script(binary, name, make_script(), checker)
 
-    loop.BUILD = lc.BUILD
-    binary = loop.build()
-    names = args.only or list(CASES)
-    if binary is None:
-        print(f"0 passed, {len(names)} failed")
-        return 1
-    lr.CASES.update(CASES)
-    passed = failed = 0
-    for name in names:
-        if lr.run_case(binary, name):
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+
+def main():
+    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
+    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
 
 
 if __name__ == "__main__":

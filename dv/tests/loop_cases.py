@@ -2,10 +2,7 @@
 """Closed-loop adaptation cases: engine results read back and compared with the adaptation model."""
 import argparse
 import math
-import os
-import subprocess
 import sys
-import time
 
 import numpy as np
 import scipy.linalg
@@ -14,8 +11,6 @@ import loop
 import sbd_adapt_model as am
 
 sm = loop.sm
-
-BUILD = os.path.join(loop.ROOT, "build", "adapt")
 
 # Registers and memories beyond those of loop.py
 REG_LOADING = 0x060
@@ -71,23 +66,6 @@ def coefficients(taps, seed):
     coef[1] = -1200 + 350j
     coef[am.masked_columns(taps)] = 0
     return coef
-
-
-class Script(loop.Script):
-    """Script whose reads and waits carry labels for the analysis."""
-
-    def __init__(self):
-        super().__init__()
-        self.labels = []
-        self.wait_labels = []
-
-    def read(self, addr, mask=loop.ANY, value=0, label=None):
-        super().read(addr, mask, value)
-        self.labels.append(label)
-
-    def wait(self, addr, mask, value, timeout, not_equal=False, label=None):
-        super().wait(addr, mask, value, timeout, not_equal)
-        self.wait_labels.append(label)
 
 
 # Script pieces
@@ -162,11 +140,15 @@ def read_results(script, tag, chain, capture=True):
     read_memory(script, chain, MEM_SOLUTION, 2 * SOLUTION_ITEMS, tag)
 
 
-def base_script():
-    script = Script()
+def configure(script):
     loop.setup_chains(script)
     script.write(REG_ALIGN_RATIO, ALIGN_RATIO)
     script.write(REG_LOADING, LOADING)
+
+
+def base_script():
+    script = loop.Script()
+    configure(script)
     return script
 
 
@@ -347,7 +329,7 @@ def accumulators_script():
 
 
 
-def check_accumulators_case(groups, check):
+def check_accumulators_case(groups, check, folder):
     results = {}
     for rotation in ROTATIONS:
         name = f"rot{rotation}"
@@ -440,7 +422,7 @@ def check_solution(check, name, group, taps):
     return applies
 
 
-def check_solution_case(groups, check):
+def check_solution_case(groups, check, folder):
     for tag, _, taps in SOLVE_RUNS:
         refined = check_solution(check, tag, groups[tag], taps)
     check(f"{tag}/refined_applies", refined, "" if refined else "capture too ill-conditioned for the target")
@@ -454,7 +436,7 @@ def time_script():
     return script
 
 
-def check_time_case(groups, check):
+def check_time_case(groups, check, folder):
     group = groups["time"]
     regs = group["regs"]
     irq = regs["irq"]
@@ -486,7 +468,7 @@ def tap_sets_script():
     return script
 
 
-def check_tap_sets_case(groups, check):
+def check_tap_sets_case(groups, check, folder):
     m = model_capture(groups["taps"], TAP_SET)
     check_alignment(check, "taps", m)
     check_accumulators(check, "taps", m)
@@ -501,24 +483,6 @@ def check_tap_sets_case(groups, check):
     ok = (not off.any() and not inner.any() and np.all(diag == 7680 * 2 ** 30)
           and not b[masked].any() and masked.sum() == 3)
     check("taps/masked_table", ok, f"diagonal {diag.real.tolist()}")
-
-
-class RefusalScript(Script):
-    """Script with writes that must answer pslverr."""
-
-    def __init__(self):
-        super().__init__()
-        self.refused = set()
-
-    def write_refused(self, addr, data):
-        self.refused.add(len(self.cmds))
-        self.write(addr, data)
-
-    def text(self):
-        lines = super().text().splitlines()
-        for index in self.refused:
-            lines[index] = lines[index][:-1] + "1"
-        return "\n".join(lines) + "\n"
 
 
 def chain_tables(coef, taps, shift):
@@ -604,7 +568,7 @@ def verify_script():
     return script
 
 
-def check_verify_case(groups, check):
+def check_verify_case(groups, check, folder):
     group = groups["verify"]
     regs = group["regs"]
     check("verify/reached_verify_before", regs["verify_before"] & 0xF == SEQ_STEP_VERIFY_BEFORE,
@@ -665,10 +629,7 @@ def hold_coefficients():
 
 
 def hold_script():
-    script = RefusalScript()
-    loop.setup_chains(script)
-    script.write(REG_ALIGN_RATIO, ALIGN_RATIO)
-    script.write(REG_LOADING, LOADING)
+    script = base_script()
 
     # Old tables active, new ones in the shadow bank
     old, new = hold_coefficients()
@@ -710,7 +671,7 @@ def hold_script():
 
     # Generate owns the shadow bank, so a software commit is refused
     script.wait(loop.REG_SEQ_STATUS, 0xF, SEQ_STEP_GENERATE, STEP_TIMEOUT, label=("hold", "generate"))
-    script.write_refused(sm.chain_addr(HOLD_CHAIN, sm.REG_COMMIT), 0)
+    script.write(sm.chain_addr(HOLD_CHAIN, sm.REG_COMMIT), 0, err=True)
     script.read(status, label=("hold", "refused"))
     script.read(loop.REG_SEQ_STATUS, label=("hold", "refused_step"))
     script.at(script.cycle + 64)
@@ -723,7 +684,7 @@ def hold_script():
     return script
 
 
-def check_hold_case(groups, check):
+def check_hold_case(groups, check, folder):
     group = groups["hold"]
     regs, cycles = group["regs"], group["cycles"]
     commit_beat = HOLD_START + HOLD_COMMIT_AT
@@ -754,7 +715,7 @@ def check_hold_case(groups, check):
     check("hold/no_engine_failure", not regs["irq"] & ENGINE_FAILS, f"IRQ_STATUS {regs['irq']:08x}")
 
     # Where the capture sits in the dump of the DAC beats
-    windows = loop.read_dumps(os.path.join(BUILD, "cases", "commit_during_capture"))
+    windows = loop.read_dumps(folder)
     check("hold/dump_window", len(windows) == 1 and windows[0]["complete"])
     if not windows or not windows[0]["complete"]:
         return
@@ -815,40 +776,18 @@ CASES = {
 }
 
 
-# Build and run
+# Run
 
-def write_case(name, script):
-    folder = os.path.join(BUILD, "cases", name)
-    os.makedirs(folder, exist_ok=True)
-    for chain in range(loop.CHAINS):
-        loop.write_stimulus(folder, chain, *loop.stimulus(chain))
-    with open(os.path.join(folder, "cmds.txt"), "w") as handle:
-        handle.write(script.text())
-    cycles = script.cycle + 2
-    with open(os.path.join(folder, "meta.txt"), "w") as handle:
-        handle.write(f"cycles {cycles}\nwatchdog {cycles + script.waits}\n")
-    return folder
+# An analysis that trips over a missing or malformed read fails the case
+ANALYSIS_ERRORS = (KeyError, ValueError, IndexError, OverflowError, OSError,
+                   np.linalg.LinAlgError)
 
 
-def simulate(binary, folder, name):
-    command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
-               "+verilator+quiet"] + QUIET_RECEIVER
-    start = time.time()
-    result = subprocess.run(command, cwd=loop.ROOT, capture_output=True, text=True,
-                            timeout=loop.SIM_TIMEOUT)
-    log = result.stdout + result.stderr
-    with open(os.path.join(folder, "sim.log"), "w") as handle:
-        handle.write(log)
-    verdict = next((line for line in log.splitlines() if line.startswith(("PASS", "FAIL"))),
-                   f"FAIL {name} no verdict")
-    return verdict, time.time() - start
-
-
-def run_case(binary, name):
-    make_script, checker = CASES[name]
-    script = make_script()
-    folder = write_case(name, script)
-    verdict, elapsed = simulate(binary, folder, name)
+def run_script(binary, name, script, analyse, stimulus=loop.stimulus, plusargs=QUIET_RECEIVER,
+               timeout=loop.SIM_TIMEOUT):
+    """Run a labelled script and hand its reads to analyse(groups, check, folder)."""
+    folder = loop.write_case(name, script, stimulus)
+    verdict, elapsed = loop.simulate(binary, folder, name, plusargs, timeout)
     print(f"{name}: {verdict} ({elapsed:.0f} s)")
     check = loop.Checks()
     check("simulation", verdict.startswith("PASS"), verdict)
@@ -856,34 +795,20 @@ def run_case(binary, name):
     check("read_log", complete, "" if complete else "reads missing from the log")
     if verdict.startswith("PASS") and complete:
         try:
-            checker(groups, check)
-        except (KeyError, ValueError, OverflowError, np.linalg.LinAlgError) as error:
+            analyse(groups, check, folder)
+        except ANALYSIS_ERRORS as error:
             check("analysis", False, f"{type(error).__name__}: {error}")
-    return not check.failed
+    return check.failed
+
+
+def run_case(binary, name):
+    make_script, checker = CASES[name]
+    return run_script(binary, name, make_script(), checker)
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", choices=sorted(CASES), action="append",
-                        help="run this case only, can be repeated")
-    args = parser.parse_args()
-
-    loop.BUILD = BUILD
-    binary = loop.build()
-    names = args.only or list(CASES)
-    if binary is None:
-        print(f"0 passed, {len(names)} failed")
-        return 1
-    passed = failed = 0
-    for name in names:
-        if run_case(binary, name):
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
+    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
 
 
 if __name__ == "__main__":

@@ -1,10 +1,7 @@
 #!/usr/bin/env python3
 """Closed-loop control cases: stops, mask and mode changes, lane rotation, rollback and reset."""
 import argparse
-import os
-import subprocess
 import sys
-import time
 
 import numpy as np
 
@@ -15,7 +12,6 @@ import sbd_pa as sp
 
 sm = loop.sm
 
-BUILD = os.path.join(loop.ROOT, "build", "control")
 CHAIN = 0
 TAPS = lc.RESET_TAPS
 
@@ -52,37 +48,6 @@ RESET_LENGTH = 8
 SIM_TIMEOUT = 1800
 
 
-class Script(lc.Script):
-    """Labelled script with the mid-run reset of the case files and named dumps."""
-
-    def __init__(self):
-        super().__init__()
-        self.dump_tags = []
-
-    def tagged_dump(self, tag, length, chains):
-        self.dump(length, chains)
-        self.dump_tags.append(tag)
-
-    def reset(self, length):
-        self.cmds.append(("RST", self.cycle, length))
-        self.cycle += length + 1
-
-    # The parent writes every other kind of line, one command at a time
-    def text(self):
-        lines = []
-        commands = self.cmds
-        try:
-            for command in commands:
-                if command[0] == "RST":
-                    lines.append(f"RST {command[1]} {command[2]}")
-                else:
-                    self.cmds = [command]
-                    lines.append(super().text().strip())
-        finally:
-            self.cmds = commands
-        return "\n".join(lines) + "\n"
-
-
 def old_coefficients():
     coef = lc.coefficients(TAPS, 11)
     coef[1] = 1500 - 400j
@@ -91,10 +56,7 @@ def old_coefficients():
 
 
 def base_script(chains=(CHAIN,)):
-    script = Script()
-    loop.setup_chains(script)
-    script.write(lc.REG_ALIGN_RATIO, lc.ALIGN_RATIO)
-    script.write(lc.REG_LOADING, lc.LOADING)
+    script = lc.base_script()
     for chain in chains:
         lc.prepare_chain(script, chain, TAPS, 0, old_coefficients())
     return script
@@ -116,7 +78,7 @@ def settle_and_dump(script, tag, chain=CHAIN):
     script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 4 * lc.CAPTURE_BEATS,
                 label=(tag, "no_swap"))
     script.at(script.cycle + SETTLE)
-    script.tagged_dump(tag, DUMP_BEATS, 1 << chain)
+    script.dump(DUMP_BEATS, 1 << chain, tag)
 
 
 def closing_state(script, tag, chain=CHAIN):
@@ -432,7 +394,7 @@ def reset_script(step):
     for name, addr, _ in RESET_READS:
         script.read(addr, label=(tag, name))
     script.at(script.cycle + SETTLE)
-    script.tagged_dump(tag, DUMP_BEATS, 0xF)
+    script.dump(DUMP_BEATS, 0xF, tag)
     return script
 
 
@@ -477,82 +439,19 @@ for _step in RESET_STEPS:
         lambda g, c, w, step=_step: check_reset(g, c, w, step))
 
 
-# Build and run
-
-def write_case(name, script):
-    folder = os.path.join(BUILD, "cases", name)
-    os.makedirs(folder, exist_ok=True)
-    for chain in range(loop.CHAINS):
-        loop.write_stimulus(folder, chain, *loop.stimulus(chain))
-    with open(os.path.join(folder, "cmds.txt"), "w") as handle:
-        handle.write(script.text())
-    cycles = script.cycle + 2
-    with open(os.path.join(folder, "meta.txt"), "w") as handle:
-        handle.write(f"cycles {cycles}\nwatchdog {cycles + script.waits}\n")
-    return folder
-
-
-def simulate(binary, folder, name):
-    command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
-               "+verilator+quiet"] + lc.QUIET_RECEIVER
-    start = time.time()
-    try:
-        result = subprocess.run(command, cwd=loop.ROOT, capture_output=True, text=True,
-                                timeout=SIM_TIMEOUT)
-        log = result.stdout + result.stderr
-    except subprocess.TimeoutExpired:
-        log = f"FAIL {name} timeout after {SIM_TIMEOUT} s\n"
-    with open(os.path.join(folder, "sim.log"), "w") as handle:
-        handle.write(log)
-    verdict = next((line for line in log.splitlines() if line.startswith(("PASS", "FAIL"))),
-                   f"FAIL {name} no verdict")
-    return verdict, time.time() - start
-
-
 def run_case(binary, name):
     make_script, checker = CASES[name]
     script = make_script()
-    folder = write_case(name, script)
-    verdict, elapsed = simulate(binary, folder, name)
-    print(f"{name}: {verdict} ({elapsed:.0f} s)")
-    check = loop.Checks()
-    check("simulation", verdict.startswith("PASS"), verdict)
-    groups, complete = lc.collect(script, folder)
-    check("read_log", complete, "" if complete else "reads missing from the log")
-    windows = dict(zip(script.dump_tags, loop.read_dumps(folder)))
-    if verdict.startswith("PASS") and complete:
-        try:
-            checker(groups, check, windows)
-        except (KeyError, ValueError, OverflowError, np.linalg.LinAlgError) as error:
-            check("analysis", False, f"{type(error).__name__}: {error}")
-    return not check.failed
+
+    def analyse(groups, check, folder):
+        checker(groups, check, dict(zip(script.dump_tags, loop.read_dumps(folder))))
+
+    return lc.run_script(binary, name, script, analyse, timeout=SIM_TIMEOUT)
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", choices=sorted(CASES), action="append",
-                        help="run this case only, can be repeated")
-    parser.add_argument("--skip", choices=sorted(CASES), action="append", default=[],
-                        help="leave this case out, can be repeated")
-    args = parser.parse_args()
-
-    # The bench is the one of the adaptation cases, so both suites share its build
-    loop.BUILD = lc.BUILD
-    binary = loop.build()
-    names = [name for name in args.only or CASES if name not in args.skip]
-    if binary is None:
-        print(f"0 passed, {len(names)} failed")
-        return 1
-    passed = failed = 0
-    for name in names:
-        if run_case(binary, name):
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
+    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
 
 
 if __name__ == "__main__":

@@ -2,11 +2,8 @@
 """Closed-loop corner cases of the adaptation engine: skips, retries, pivot failure, delay."""
 import argparse
 import bisect
-import fcntl
 import os
-import subprocess
 import sys
-import time
 
 import numpy as np
 
@@ -17,8 +14,6 @@ import sbd_waveform as wf
 
 sm = loop.sm
 
-BUILD = os.path.join(loop.ROOT, "build", "corners")
-IRQ_PROBE = "dv/tb/tb_irq_log.sv"
 PERIOD = loop.PERIOD
 CAPTURE_BEATS = lc.CAPTURE_BEATS
 POLL = 16
@@ -790,96 +785,22 @@ CASES.update({name: dict(script=beyond_script, check=check_beyond_case, stimulus
               for name, frac in BEYOND_FRACS.items()})
 
 
-# Build and run
-
-def write_case(name, script, stimulus):
-    folder = os.path.join(BUILD, "cases", name)
-    os.makedirs(folder, exist_ok=True)
-    for chain in range(loop.CHAINS):
-        loop.write_stimulus(folder, chain, *stimulus(chain))
-    with open(os.path.join(folder, "cmds.txt"), "w") as handle:
-        handle.write(script.text())
-    cycles = script.cycle + 2
-    with open(os.path.join(folder, "meta.txt"), "w") as handle:
-        handle.write(f"cycles {cycles}\nwatchdog {cycles + script.waits}\n")
-    return folder
-
-
-def simulate(binary, folder, name, plusargs):
-    command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
-               "+verilator+quiet"] + plusargs
-    start = time.time()
-    try:
-        result = subprocess.run(command, cwd=loop.ROOT, capture_output=True, text=True,
-                                timeout=loop.SIM_TIMEOUT)
-        log = result.stdout + result.stderr
-    except subprocess.TimeoutExpired:
-        log = f"FAIL {name} timeout after {loop.SIM_TIMEOUT} s\n"
-    with open(os.path.join(folder, "sim.log"), "w") as handle:
-        handle.write(log)
-    verdict = next((line for line in log.splitlines() if line.startswith(("PASS", "FAIL"))),
-                   f"FAIL {name} no verdict")
-    return verdict, time.time() - start
-
+# Run
 
 def run_case(binary, name):
     case = CASES[name]
-    script = case["script"]()
-    folder = write_case(name, script, case["stimulus"])
-    verdict, elapsed = simulate(binary, folder, name, case["plusargs"])
-    print(f"{name}: {verdict} ({elapsed:.0f} s)")
-    check = loop.Checks()
-    check("simulation", verdict.startswith("PASS"), verdict)
-    groups, complete = lc.collect(script, folder)
-    check("read_log", complete, "" if complete else "reads missing from the log")
-    if verdict.startswith("PASS") and complete:
-        try:
-            case["check"](groups, check, folder)
-            check_irq_pin(check, groups, folder)
-        except (KeyError, ValueError, OverflowError, OSError, np.linalg.LinAlgError) as error:
-            check("analysis", False, f"{type(error).__name__}: {error}")
-    return not check.failed
 
+    def analyse(groups, check, folder):
+        case["check"](groups, check, folder)
+        check_irq_pin(check, groups, folder)
 
-def build():
-    """The loop bench of loop.py with the irq monitor bound into it, in a folder of its own."""
-    os.makedirs(BUILD, exist_ok=True)
-    build_with = loop.run.verilator_build
-
-    def with_probe(root, folder, top, sources, optimise):
-        return build_with(root, folder, top, sources + [IRQ_PROBE], optimise)
-
-    with open(os.path.join(BUILD, "build.lock"), "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        loop.BUILD = BUILD
-        loop.run.verilator_build = with_probe
-        try:
-            return loop.build_locked()
-        finally:
-            loop.run.verilator_build = build_with
+    return lc.run_script(binary, name, case["script"](), analyse, case["stimulus"],
+                         case["plusargs"])
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", choices=sorted(CASES), action="append",
-                        help="run this case only, can be repeated")
-    args = parser.parse_args()
-
-    binary = build()
-    names = args.only or list(CASES)
-    if binary is None:
-        print(f"0 passed, {len(names)} failed")
-        return 1
-    passed = failed = 0
-    for name in names:
-        if run_case(binary, name):
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
+    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
 
 
 if __name__ == "__main__":

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Closed-loop cases for the engine interrupt sources: status, enable, irq and write-one-to-clear."""
 import argparse
-import os
 import sys
 
 import numpy as np
@@ -313,61 +312,16 @@ CASES = {
 }
 
 
-# Build and run
-
-def write_case(name, script, stimulus):
-    folder = os.path.join(lc.BUILD, "cases", name)
-    os.makedirs(folder, exist_ok=True)
-    for chain in range(loop.CHAINS):
-        loop.write_stimulus(folder, chain, *stimulus(chain))
-    with open(os.path.join(folder, "cmds.txt"), "w") as handle:
-        handle.write(script.text())
-    cycles = script.cycle + 2
-    with open(os.path.join(folder, "meta.txt"), "w") as handle:
-        handle.write(f"cycles {cycles}\nwatchdog {cycles + script.waits}\n")
-    return folder
-
+# Run
 
 def run_case(binary, name):
     make_script, checker, stimulus = CASES[name]
-    script = make_script()
-    folder = write_case(name, script, stimulus)
-    verdict, elapsed = lc.simulate(binary, folder, name)
-    print(f"{name}: {verdict} ({elapsed:.0f} s)")
-    check = loop.Checks()
-    check("simulation", verdict.startswith("PASS"), verdict)
-    groups, complete = lc.collect(script, folder)
-    check("read_log", complete, "" if complete else "reads missing from the log")
-    if verdict.startswith("PASS") and complete:
-        try:
-            checker(groups, check, folder)
-        except (KeyError, ValueError, IndexError) as error:
-            check("analysis", False, f"{type(error).__name__}: {error}")
-    return not check.failed
+    return lc.run_script(binary, name, make_script(), checker, stimulus)
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", choices=sorted(CASES), action="append",
-                        help="run this case only, can be repeated")
-    args = parser.parse_args()
-
-    loop.BUILD = lc.BUILD
-    binary = loop.build()
-    names_run = args.only or list(CASES)
-    if binary is None:
-        print(f"0 passed, {len(names_run)} failed")
-        return 1
-    passed = failed = 0
-    for name in names_run:
-        if run_case(binary, name):
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
+    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
 
 
 if __name__ == "__main__":

@@ -25,29 +25,8 @@ STEP_NAMES = {H.SBD_STEP_SELECT: "select", H.SBD_STEP_CAPTURE: "capture",
               H.SBD_STEP_INIT: "initialise"}
 
 
-class Script(lc.Script):
-    """Labelled script with resets."""
-
-    def reset(self, length):
-        self.cmds.append(("RST", self.cycle, length))
-        self.cycle += length + 1
-
-    def text(self):
-        lines = []
-        for command in self.cmds:
-            if command[0] == "RST":
-                lines.append(f"RST {command[1]} {command[2]}")
-                continue
-            saved, self.cmds = self.cmds, [command]
-            lines.append(super().text().strip())
-            self.cmds = saved
-        return "\n".join(lines) + "\n"
-
-
 def configure(script):
-    loop.setup_chains(script)
-    script.write(lc.REG_ALIGN_RATIO, lc.ALIGN_RATIO)
-    script.write(lc.REG_LOADING, lc.LOADING)
+    lc.configure(script)
     script.write(H.SBD_REG_REFINE, 0)
 
 
@@ -131,7 +110,7 @@ def step_chain(step):
 
 
 def sequencer_script():
-    script = Script()
+    script = loop.Script()
     configure(script)
     for step in sorted(STEP_NAMES):
         tag = STEP_NAMES[step]
@@ -183,7 +162,8 @@ def check_dump(check, tag, window, first, stims):
               f"{wrong} beats differ, window from {start}, first cycle after reset {first}")
 
 
-def check_sequencer(groups, check, folder, stims):
+def check_sequencer(groups, check, folder):
+    stims = [loop.stimulus(chain) for chain in range(loop.CHAINS)]
     windows = loop.read_dumps(folder)
     check("dump_windows", len(windows) == len(STEP_NAMES) + 1
           and all(w["complete"] for w in windows),
@@ -224,45 +204,12 @@ CASES = {
 
 def run_case(binary, name):
     make_script, checker = CASES[name]
-    script = make_script()
-    folder = li.write_case(name, script, loop.stimulus)
-    stims = [loop.stimulus(chain) for chain in range(loop.CHAINS)]
-    verdict, elapsed = lc.simulate(binary, folder, name)
-    print(f"{name}: {verdict} ({elapsed:.0f} s)")
-    check = loop.Checks()
-    check("simulation", verdict.startswith("PASS"), verdict)
-    groups, complete = lc.collect(script, folder)
-    check("read_log", complete, "" if complete else "reads missing from the log")
-    if verdict.startswith("PASS") and complete:
-        try:
-            checker(groups, check, folder, stims)
-        except (KeyError, ValueError, IndexError) as error:
-            check("analysis", False, f"{type(error).__name__}: {error}")
-    return not check.failed
+    return lc.run_script(binary, name, make_script(), checker)
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", choices=sorted(CASES), action="append",
-                        help="run this case only, can be repeated")
-    args = parser.parse_args()
-
-    loop.BUILD = lc.BUILD
-    binary = loop.build()
-    names = args.only or list(CASES)
-    if binary is None:
-        print(f"0 passed, {len(names)} failed")
-        return 1
-    passed = failed = 0
-    for name in names:
-        if run_case(binary, name):
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
+    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
 
 
 if __name__ == "__main__":

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Verify margin: spread of the verify error in a NumPy model of the loop, and rollback cases."""
 import argparse
+import functools
 import math
-import os
 import sys
 
 import numpy as np
@@ -254,7 +254,6 @@ class RollbackCase:
         self.model = LoopModel(chain, taps, shift, seed=CASE_SEED + chain)
         self.old = self.model.tables(coef, old_limit)
         self.new = self.model.tables(coef, new_limit)
-        self.folder = os.path.join(lc.BUILD, "cases", name)
         self.clamped = None
 
 
@@ -358,7 +357,7 @@ def dac_check(window, case, tables):
                 f"the tolerance, largest difference {int(diff.max())}")
 
 
-def check_rollback_case(case, groups, check):
+def check_rollback_case(case, groups, check, folder):
     group = groups[case.name]
     regs = group["regs"]
     tag, chain = case.name, case.chain
@@ -403,7 +402,7 @@ def check_rollback_case(case, groups, check):
         check(f"{tag}/{name}", np.array_equal(got, want), lc.first_difference(got, want))
 
     # DAC output before, during and after, against the actuator model
-    windows = loop.read_dumps(case.folder)
+    windows = loop.read_dumps(folder)
     check(f"{tag}/dump_windows", len(windows) == 3 and all(w["complete"] for w in windows),
           f"{len(windows)} windows")
     if len(windows) == 3:
@@ -532,7 +531,7 @@ def true_level(model, coef, rng):
     return float(np.mean([verify_level(model, rng, alignment) for _ in range(LEVEL_CAPTURES)]))
 
 
-def check_refined_case(case, groups, check):
+def check_refined_case(case, groups, check, folder):
     """A rollback must reject tables that the model finds worse by more than the margin."""
     rng = np.random.default_rng(CASE_SEED)
     margin = am.RST_VERIFY_MARGIN / 2 ** 16
@@ -569,16 +568,8 @@ def run_case(binary, name):
     else:
         case = RefinedCase()
         script, checker = refined_script(case), check_refined_case
-    folder = lc.write_case(name, script)
-    verdict, elapsed = loop.simulate(binary, folder, name)
-    print(f"{name}: {verdict} ({elapsed:.0f} s)")
-    check = loop.Checks()
-    check("simulation", verdict.startswith("PASS"), verdict)
-    groups, complete = lc.collect(script, folder)
-    check("read_log", complete, "" if complete else "reads missing from the log")
-    if verdict.startswith("PASS") and complete:
-        checker(case, groups, check)
-    return not check.failed
+    # The receiver noise stays on, as in the loop model
+    return lc.run_script(binary, name, script, functools.partial(checker, case), plusargs=())
 
 
 def report_spread(captures):
@@ -611,9 +602,7 @@ def margin_rule(sigma):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", choices=sorted(CASES), action="append",
-                        help="run this case only, can be repeated")
+    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
     parser.add_argument("--spread", action="store_true",
                         help="measure the spread of the verify error in the model instead")
     parser.add_argument("--follow", action="store_true",
@@ -628,21 +617,7 @@ def main():
         report_follow(args.iterations)
         return 0
 
-    binary = loop.build()
-    names = args.only or list(CASES)
-    if binary is None:
-        print(f"0 passed, {len(names)} failed")
-        return 1
-    passed = failed = 0
-    for name in names:
-        if run_case(binary, name):
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return loop.run_cases(loop.chosen(args, CASES), run_case)
 
 
 if __name__ == "__main__":
