@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 """Closed-loop case for the engine access rules: what the engine refuses while it runs, and after."""
-import argparse
 import sys
 
 import loop
@@ -192,15 +191,5 @@ CASES = {
 }
 
 
-def run_case(binary, name):
-    make_script, checker = CASES[name]
-    return lc.run_script(binary, name, make_script(), checker)
-
-
-def main():
-    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
-    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(lc.main(__doc__, CASES))

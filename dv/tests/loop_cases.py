@@ -17,14 +17,19 @@ REG_LOADING = 0x060
 REG_MU = 0x064
 REG_REFINE = 0x068
 REG_ALIGN_RATIO = 0x05C
+REG_RETRY = 0x050
+REG_LOW_POWER = 0x058
+RST_LOW_POWER = 0x00100000
 ALIGN_REGS = {"align_delay": 0x090, "gain_i": 0x094, "gain_q": 0x098, "dc_i": 0x09C,
               "dc_q": 0x0A0, "recip_i": 0x0A4, "recip_q": 0x0A8, "recip_shift": 0x0AC,
               "farrow0": 0x0B0, "farrow1": 0x0B4, "farrow2": 0x0B8, "farrow3": 0x0BC}
 MEM_Z, MEM_Y, MEM_ACC, MEM_CURRENT, MEM_PREVIOUS, MEM_PENDING, MEM_SOLUTION = range(7)
 SEQ_SINGLE = 1
-SEQ_STEP_GENERATE = 6
-ITER_DONE = 1 << 16
-ENGINE_FAILS = 0x1C << 16
+SEQ_STEP_CAPTURE, SEQ_STEP_ALIGN = 2, 3
+SEQ_STEP_GENERATE, SEQ_STEP_VERIFY_BEFORE, SEQ_STEP_COMMIT, SEQ_STEP_VERIFY_AFTER = 6, 7, 8, 9
+SEQ_STOP_PENDING = 1 << 9
+ITER_DONE, ROLLBACK, SKIPPED, PIVOT_FAIL, ALIGN_FAIL = (1 << (16 + k) for k in range(5))
+ENGINE_FAILS = SKIPPED | PIVOT_FAIL | ALIGN_FAIL
 
 CAPTURE_BEATS = 2731
 ACC_ITEMS = 326
@@ -76,21 +81,21 @@ def prepare_chain(script, chain, taps, shift, coef):
         script.write(sm.chain_addr(chain, sm.REG_ACT_TAPS), taps)
     script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), 1 | (shift << 4))
 
-    script.write(loop.REG_MEM_ADDR, (chain << 20) | (MEM_CURRENT << 16))
-    cI, cQ = am.parts(coef)
-    for column in range(am.COLUMNS):
-        script.write(loop.REG_MEM_DATA, int(cI[column]))
-        script.write(loop.REG_MEM_DATA, int(cQ[column]))
+    write_coefficients(script, chain, coef)
 
-    _, _, gain, slope = am.tablegen(coef, taps, shift, sm.RST_GAIN_LIMIT)
-    gains = np.stack(am.parts(gain), axis=-1)
-    slopes = np.stack(am.parts(slope), axis=-1)
+    gains, slopes = chain_tables(coef, taps, shift)
     loop.load_tables(script, chain, gains, slopes)
     loop.commit(script, chain, 0)
     script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 2000)
     loop.load_tables(script, chain, gains, slopes)
     script.read(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0xF, 0xD)
     script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), shift << 4)
+
+
+def write_coefficients(script, chain, coef):
+    script.write(loop.REG_MEM_ADDR, (chain << 20) | (MEM_CURRENT << 16))
+    for word in coefficient_words(coef):
+        script.write(loop.REG_MEM_DATA, word)
 
 
 def read_memory(script, chain, memory, words, tag):
@@ -174,12 +179,31 @@ def decode_samples(items, width, stride):
     return np.array(out)
 
 
+def z_samples(words):
+    return decode_samples(join_words(words, 3), 16, 32)
+
+
+def y_samples(words):
+    return decode_samples(join_words(words, 3), 14, 28)
+
+
+def coefficient_words(coef):
+    """Coefficient memory words, I then Q of every column."""
+    coef_i, coef_q = am.parts(coef)
+    return [int(v) & 0xFFFFFFFF for pair in zip(coef_i, coef_q) for v in pair]
+
+
+def coefficient_values(words):
+    return np.array([complex(signed(words[2 * k], 32), signed(words[2 * k + 1], 32))
+                     for k in range(am.COLUMNS)])
+
+
 def decode(words):
     """Memories of one iteration from their read-back words."""
     result = {}
     if MEM_Z in words:
-        result["z"] = decode_samples(join_words(words[MEM_Z], 3), 16, 32)
-        result["y"] = decode_samples(join_words(words[MEM_Y], 3), 14, 28)
+        result["z"] = z_samples(words[MEM_Z])
+        result["y"] = y_samples(words[MEM_Y])
     acc = join_words(words[MEM_ACC], 6)
     acc = [(signed(v, 96), signed(v >> 96, 96)) for v in acc]
     A = np.zeros((am.COLUMNS, am.COLUMNS), complex)
@@ -195,9 +219,7 @@ def decode(words):
     result["Ee"], result["Ez"] = acc[ADDR_EE], acc[ADDR_EZ]
     for name, memory in (("current", MEM_CURRENT), ("previous", MEM_PREVIOUS),
                          ("pending", MEM_PENDING)):
-        w = words[memory]
-        result[name] = np.array([complex(signed(w[2 * k], 32), signed(w[2 * k + 1], 32))
-                                 for k in range(am.COLUMNS)])
+        result[name] = coefficient_values(words[memory])
 
     # Solution entries: 28-bit I and Q mantissas and a 6-bit exponent
     solution = []
@@ -269,6 +291,13 @@ def model_capture(group, taps):
     return dict(data=data, regs=regs, fail=fail, d_int=d_int, mu=mu, h_round=h_round,
                 h_read=h_read, dut_int=dut_int, dut_mu=dut_mu, G=G, d=d, G_read=G_read,
                 d_read=d_read, W_read=W_read, S_read=S_read, A=A, b=b, Ee=Ee, Ez=Ez)
+
+
+def check_coefficients(check, name, words, coef):
+    want = coefficient_words(coef)
+    wrong = [k for k, (g, w) in enumerate(zip(words, want)) if g != w]
+    check(name, len(words) == len(want) and not wrong,
+          f"{len(wrong)} of {len(want)} words differ" if wrong else "")
 
 
 def first_difference(got, want):
@@ -450,7 +479,7 @@ def check_time_case(groups, check, folder):
     check("time/elapsed", seen - 16 - 256 <= cycles <= seen, f"ITER_CYCLES {cycles}, seen {seen}")
 
     data = decode(group["words"])
-    if irq & (1 << 17):
+    if irq & ROLLBACK:
         check("time/restored", np.array_equal(data["current"], data["previous"]), "rollback")
     else:
         check("time/kept", np.array_equal(data["current"], data["pending"]), "kept")
@@ -515,7 +544,7 @@ def periodic_actuator(x, gains, slopes, taps=RESET_TAPS, shift=0):
 
 def capture_beats(words):
     """Capture buffer words as (beats, 3, 2) integer I and Q."""
-    samples = decode_samples(join_words(words, 3), 16, 32)
+    samples = z_samples(words)
     return np.stack([samples.real, samples.imag], axis=-1).astype(np.int64).reshape(-1, 3, 2)
 
 
@@ -534,9 +563,6 @@ def find_run(sequence, run):
 
 VERIFY_CHAIN = 0
 VERIFY_BEATS = 776
-SEQ_STEP_CAPTURE = 2
-SEQ_STEP_VERIFY_BEFORE = 7
-SEQ_STOP_PENDING = 1 << 9
 
 
 def verify_coefficients():
@@ -801,15 +827,15 @@ def run_script(binary, name, script, analyse, stimulus=loop.stimulus, plusargs=Q
     return check.failed
 
 
-def run_case(binary, name):
-    make_script, checker = CASES[name]
-    return run_script(binary, name, make_script(), checker)
+def main(description, cases):
+    """Command line of a suite whose cases are (script, checker) or (script, checker, stimulus)."""
+    def run_case(binary, name):
+        make_script, checker, *stimulus = cases[name]
+        return run_script(binary, name, make_script(), checker, *stimulus)
 
-
-def main():
-    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
-    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
+    parser = loop.case_arguments(argparse.ArgumentParser(description=description), cases)
+    return loop.run_cases(loop.chosen(parser.parse_args(), cases), run_case)
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(__doc__, CASES))

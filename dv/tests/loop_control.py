@@ -18,22 +18,13 @@ TAPS = lc.RESET_TAPS
 # Step numbers of SEQ_STATUS
 STEP_NAMES = {1: "select", 2: "capture", 3: "align", 4: "correlate", 5: "solve", 6: "generate",
               7: "verify_before", 8: "commit", 9: "verify_after", 10: "decide"}
-STEP_GENERATE = 6
-STEP_COMMIT = 8
 STEP_MASK = 0xF
 CHAIN_FIELD = 0x30
-STOP_PENDING = 1 << 9
-ROLLBACK = 1 << 17
-SKIPPED = 1 << 18
-ENGINE_EVENTS = 0x1F << 16
 REG_SEQ_CTRL = loop.REG_SEQ_CTRL
 REG_SEQ_STATUS = loop.REG_SEQ_STATUS
-REG_LOW_POWER = 0x058
-REG_RETRY = 0x050
 REG_DISCARD_LOWPWR = 0x08C
 RESET_RETRY = 0x04000003
 RESET_VERIFY_MARGIN = 3277
-RESET_LOW_POWER = 0x00100000
 
 # The refinement runs inside the solve step, so it is stopped there with REFINE steps set
 REFINE_STEPS = 12
@@ -92,11 +83,6 @@ def closing_state(script, tag, chain=CHAIN):
 
 # Checks shared by the cases
 
-def memory_values(words):
-    return np.array([complex(lc.signed(words[2 * k], 32), lc.signed(words[2 * k + 1], 32))
-                     for k in range(am.COLUMNS)])
-
-
 def model_dac(chain, coef, cfr=True):
     beats, _ = loop.stimulus(chain)
     x = loop.model_drive(beats) if cfr else beats
@@ -124,14 +110,14 @@ def check_dac(check, name, window, chain, coef, other=None):
 
 def check_restored(check, name, group, coef, allowed=0):
     regs, words = group["regs"], group["words"]
-    current = memory_values(words[lc.MEM_CURRENT])
+    current = lc.coefficient_values(words[lc.MEM_CURRENT])
     check(f"{name}/current_kept", np.array_equal(current, coef),
           lc.first_difference(current, coef))
     status = regs["status"]
     check(f"{name}/idle", status & (loop.SEQ_BUSY | STEP_MASK) == 0, f"SEQ_STATUS {status:08x}")
     fails = regs["irq"] & lc.ENGINE_FAILS & ~allowed
     check(f"{name}/no_engine_failure", not fails, f"IRQ_STATUS {regs['irq']:08x}")
-    return memory_values(words[lc.MEM_PENDING])
+    return lc.coefficient_values(words[lc.MEM_PENDING])
 
 
 # Stop in every step
@@ -164,14 +150,15 @@ def check_stops(groups, check, windows, steps):
         group = groups[name]
         regs = group["regs"]
         stopping = regs["stopping"]
-        check(f"{name}/stop_in_step", stopping & STOP_PENDING and stopping & STEP_MASK == step,
+        check(f"{name}/stop_in_step",
+              stopping & lc.SEQ_STOP_PENDING and stopping & STEP_MASK == step,
               f"SEQ_STATUS {stopping:08x} after the stop request")
         pending = check_restored(check, name, group, coef)
         act = regs["act_status"]
         check(f"{name}/same_bank", act & 0x3 == before & 0x1, f"ACT_STATUS {act:x}, before {before:x}")
         # The spec names the outcome of a late stop but not its interrupt bit, so ROLLBACK is reported
         print(f"  info {name}: IRQ_STATUS {regs['irq']:08x}, ROLLBACK "
-              f"{'set' if regs['irq'] & ROLLBACK else 'clear'}")
+              f"{'set' if regs['irq'] & lc.ROLLBACK else 'clear'}")
         if step >= 5:
             check(f"{name}/solved", not np.array_equal(pending, coef),
                   "pending coefficients differ from the old ones")
@@ -212,7 +199,7 @@ def mask_mode_script():
     script.read(REG_SEQ_STATUS, label=("first", "after_mask"))
     wait_step(script, "first", 5)
     script.read(REG_SEQ_STATUS, label=("first", "solve"))
-    script.wait(sm.REG_IRQ_STATUS, ENGINE_EVENTS, 0, lc.ITER_TIMEOUT, not_equal=True,
+    script.wait(sm.REG_IRQ_STATUS, loop.IRQ_ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
                 label=("first", "event"))
     script.read(sm.REG_IRQ_STATUS, label=("first", "irq"))
 
@@ -223,7 +210,7 @@ def mask_mode_script():
     wait_step(script, "second", 2)
     script.write(REG_SEQ_CTRL, SECOND_MASK << 8)
     script.read(REG_SEQ_STATUS, label=("second", "after_mode"))
-    script.wait(sm.REG_IRQ_STATUS, ENGINE_EVENTS, 0, lc.ITER_TIMEOUT, not_equal=True,
+    script.wait(sm.REG_IRQ_STATUS, loop.IRQ_ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
                 label=("second", "event"))
     script.read(sm.REG_IRQ_STATUS, label=("second", "irq"))
     script.wait(REG_SEQ_STATUS, loop.SEQ_BUSY, 0, QUICK_IDLE, label=("second", "idle"))
@@ -306,19 +293,20 @@ def verify_script(kind):
         script.write(lc.REG_MU, SMALL_MU)
     script.write(REG_DISCARD_LOWPWR, 0)
     start_single(script)
-    wait_step(script, "verify", STEP_GENERATE if kind == "discard_before" else STEP_COMMIT)
+    step = lc.SEQ_STEP_GENERATE if kind == "discard_before" else lc.SEQ_STEP_COMMIT
+    wait_step(script, "verify", step)
     if kind != "error":
         # Every later verify capture now falls below the power floor
-        script.write(REG_LOW_POWER, 0xFFFFFFFF)
+        script.write(lc.REG_LOW_POWER, 0xFFFFFFFF)
     else:
         # Without CFR the peaks reach deeper into compression, so the error rises
         script.write(sm.chain_addr(CHAIN, sm.REG_CFR_CTRL), (loop.CFR_WINDOW - 1) << 4)
     script.read(REG_SEQ_STATUS, label=("verify", "changed"))
     script.wait(REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.ITER_TIMEOUT, label=("verify", "idle"))
     script.read(REG_DISCARD_LOWPWR, label=("verify", "discards"))
-    script.read(REG_RETRY, label=("verify", "retry"))
+    script.read(lc.REG_RETRY, label=("verify", "retry"))
     closing_state(script, "verify")
-    script.write(REG_LOW_POWER, RESET_LOW_POWER)
+    script.write(lc.REG_LOW_POWER, lc.RST_LOW_POWER)
     script.write(sm.chain_addr(CHAIN, sm.REG_CFR_CTRL), ((loop.CFR_WINDOW - 1) << 4) | 3)
     settle_and_dump(script, "verify")
     return script
@@ -340,7 +328,7 @@ def check_verify(groups, check, windows, kind):
     regs = group["regs"]
     check_dac(check, "before", windows.get("before"), CHAIN, coef)
     changed = regs["changed"]
-    step = STEP_GENERATE if kind == "discard_before" else STEP_COMMIT
+    step = lc.SEQ_STEP_GENERATE if kind == "discard_before" else lc.SEQ_STEP_COMMIT
     check("verify/changed_in_step", changed & STEP_MASK == step, f"SEQ_STATUS {changed:08x}")
     irq = regs["irq"]
     before, act = groups["before"]["regs"]["act_status"], regs["act_status"]
@@ -349,10 +337,10 @@ def check_verify(groups, check, windows, kind):
         # Nothing was committed yet, and the spec names no interrupt bit for this end
         print(f"  info verify: IRQ_STATUS {irq:08x}")
     else:
-        check("verify/rollback_and_done", irq & ROLLBACK and irq & lc.ITER_DONE,
+        check("verify/rollback_and_done", irq & lc.ROLLBACK and irq & lc.ITER_DONE,
               f"IRQ_STATUS {irq:08x}")
     # A verify capture discarded on every try also marks the chain skipped
-    pending = check_restored(check, "verify", group, coef, 0 if kind == "error" else SKIPPED)
+    pending = check_restored(check, "verify", group, coef, 0 if kind == "error" else lc.SKIPPED)
     check("verify/pending_differs", not np.array_equal(pending, coef))
     if kind != "error":
         tries = RESET_RETRY & 0xF

@@ -19,20 +19,13 @@ CAPTURE_BEATS = lc.CAPTURE_BEATS
 POLL = 16
 
 # Registers beyond those of loop.py and loop_cases.py
-REG_RETRY = 0x050
 REG_CLIP_MAX = 0x054
-REG_LOW_POWER = 0x058
-LOW_POWER_RESET = 0x00100000
 DISCARDS = (("tdd", 0x080), ("obs", 0x084), ("clip", 0x088), ("lowpwr", 0x08C))
 REG_DISCARD = dict(DISCARDS)
-SEQ_STEP_ALIGN = 3
 SETTLE = 512
 CLIP_MAX = 16
 DEFAULT_TRIES = 3
 DEFAULT_HOLDOFF = 1024
-
-ITER_DONE, ROLLBACK, SKIPPED, PIVOT_FAIL, ALIGN_FAIL = (1 << (16 + k) for k in range(5))
-ENGINE_BITS = loop.IRQ_ENGINE
 
 
 def retry_word(tries, holdoff):
@@ -43,7 +36,7 @@ def retry_word(tries, holdoff):
 
 def base_script():
     script = lc.base_script()
-    script.write(sm.REG_IRQ_ENABLE, ENGINE_BITS)
+    script.write(sm.REG_IRQ_ENABLE, loop.IRQ_ENGINE)
     return script
 
 
@@ -67,7 +60,7 @@ def read_outcome(script, tag):
 
 
 def end_single(script, tag):
-    script.wait(sm.REG_IRQ_STATUS, ENGINE_BITS, 0, lc.ITER_TIMEOUT, not_equal=True,
+    script.wait(sm.REG_IRQ_STATUS, loop.IRQ_ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
                 label=(tag, "event"))
     script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.IDLE_TIMEOUT, label=(tag, "idle"))
     read_outcome(script, tag)
@@ -75,7 +68,7 @@ def end_single(script, tag):
 
 def stop_after_capture(script, tag):
     """Stop once the capture has been taken, which leaves the engine idle after align."""
-    script.wait(loop.REG_SEQ_STATUS, 0xF, SEQ_STEP_ALIGN, lc.STEP_TIMEOUT, label=(tag, "align"))
+    script.wait(loop.REG_SEQ_STATUS, 0xF, lc.SEQ_STEP_ALIGN, lc.STEP_TIMEOUT, label=(tag, "align"))
     script.write(loop.REG_SEQ_CMD, loop.SEQ_STOP)
     script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.IDLE_TIMEOUT, label=(tag, "idle"))
     read_outcome(script, tag)
@@ -94,7 +87,7 @@ def engine_names(bits):
 def check_outcome(check, tag, regs, chain, irq, discards, iter_cycles=0, skipped=None,
                   either=0):
     """Engine status bits, discard counts and ITER_CYCLES; bits in either may go both ways."""
-    got = regs["irq"] & ENGINE_BITS
+    got = regs["irq"] & loop.IRQ_ENGINE
     check(f"{tag}/irq", got & ~either == irq, f"got {engine_names(got)}, want {engine_names(irq)}"
           + (f" (and maybe {engine_names(either)})" if either else ""))
     counts = {name: regs[name] for name, _ in DISCARDS}
@@ -109,18 +102,6 @@ def check_outcome(check, tag, regs, chain, irq, discards, iter_cycles=0, skipped
         field = (status >> 16) & 0xF
         check(f"{tag}/skipped_field", bool(field >> chain & 1) == skipped,
               f"SEQ_STATUS[19:16] {field:x}, chain {chain} {'' if skipped else 'not '}expected")
-
-
-def coefficient_words(coef):
-    cI, cQ = am.parts(coef)
-    return [int(v) & 0xFFFFFFFF for pair in zip(cI, cQ) for v in pair]
-
-
-def check_coefficients(check, tag, words, coef):
-    want = coefficient_words(coef)
-    wrong = [k for k, (g, w) in enumerate(zip(words, want)) if g != w]
-    check(f"{tag}/coefficients", len(words) == len(want) and not wrong,
-          f"{len(wrong)} of {len(want)} words differ" if wrong else "")
 
 
 def dump_matches_tables(check, tag, window, chain, beats, coef, taps=lc.RESET_TAPS):
@@ -156,7 +137,7 @@ def check_irq_pin(check, groups, folder):
         setup = group["cycles"]["irq"] - 1
         index = bisect.bisect_right(cycles, setup) - 1
         level = changes[index][1] if index >= 0 else 0
-        want = int(bool(group["regs"]["irq"] & ENGINE_BITS))
+        want = int(bool(group["regs"]["irq"] & loop.IRQ_ENGINE))
         reads += 1
         if level != want:
             wrong.append(f"{tag}: irq {level} with IRQ_STATUS {group['regs']['irq']:08x}")
@@ -205,7 +186,7 @@ def singular_script():
         end_single(script, f"rule{chain}")
 
     # Without it the zero capture reaches the delay search and the low one the solver
-    script.write(REG_LOW_POWER, 0)
+    script.write(lc.REG_LOW_POWER, 0)
     for chain in (ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN):
         tag = f"norule{chain}"
         start_single(script, tag, chain)
@@ -232,17 +213,17 @@ def singular_script():
     script.dump(SINGULAR_DUMP, 1 << LOW_CHAIN)
 
     # Continuous mode moves on past the skipped chain
-    script.write(REG_LOW_POWER, LOW_POWER_RESET)
+    script.write(lc.REG_LOW_POWER, lc.RST_LOW_POWER)
     script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
     script.write(loop.REG_SEQ_CTRL, loop.SEQ_CONTINUOUS | ((1 << TDD_CHAIN | 1 << FULL_CHAIN) << 8))
     script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
     for index in range(2):
         tag = f"round{index}"
-        script.wait(sm.REG_IRQ_STATUS, ENGINE_BITS, 0, lc.ITER_TIMEOUT, not_equal=True,
+        script.wait(sm.REG_IRQ_STATUS, loop.IRQ_ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
                     label=(tag, "event"))
         script.read(sm.REG_IRQ_STATUS, label=(tag, "irq"))
         script.read(loop.REG_SEQ_STATUS, label=(tag, "status"))
-        script.write(sm.REG_IRQ_STATUS, ENGINE_BITS)
+        script.write(sm.REG_IRQ_STATUS, loop.IRQ_ENGINE)
     script.write(loop.REG_SEQ_CMD, loop.SEQ_STOP)
     script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.STEP_TIMEOUT, label=("round", "idle"))
     return script
@@ -252,30 +233,31 @@ def check_singular_case(groups, check, folder):
     tries = DEFAULT_TRIES
     full = groups["full"]["regs"]
     cycles = full["iter_cycles"]
-    check("full/iter_done", full["irq"] & ITER_DONE and cycles > 0,
-          f"{engine_names(full['irq'] & ENGINE_BITS)}, ITER_CYCLES {cycles}")
+    check("full/iter_done", full["irq"] & lc.ITER_DONE and cycles > 0,
+          f"{engine_names(full['irq'] & loop.IRQ_ENGINE)}, ITER_CYCLES {cycles}")
 
     rule_reason = {ZERO_CHAIN: "lowpwr", LOW_CHAIN: "lowpwr", TDD_CHAIN: "tdd"}
     for chain in rule_reason:
         written = groups[f"written{chain}"]["words"][lc.MEM_CURRENT]
-        check_coefficients(check, f"written{chain}", written, singular_coefficients(chain))
+        lc.check_coefficients(check, f"written{chain}/coefficients", written,
+                              singular_coefficients(chain))
     for chain, reason in rule_reason.items():
-        check_outcome(check, f"rule{chain}", groups[f"rule{chain}"]["regs"], chain, SKIPPED,
+        check_outcome(check, f"rule{chain}", groups[f"rule{chain}"]["regs"], chain, lc.SKIPPED,
                       {reason: tries}, cycles, skipped=True)
 
     # Zero capture: every lag of R is zero, so the peak is at lag -1 and alignment fails
     tag = f"norule{ZERO_CHAIN}"
     group = groups[tag]
-    z = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Z], 3), 16, 32)
-    y = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Y], 3), 14, 28)
+    z = lc.z_samples(group["words"][lc.MEM_Z])
+    y = lc.y_samples(group["words"][lc.MEM_Y])
     fail = am.peak_and_fraction(am.xcorr(*am.envelopes(z, y)), lc.ALIGN_RATIO)[4]
     check(f"{tag}/capture_zero", not z.any() and y.any(),
           f"{np.count_nonzero(z)} z samples non-zero")
     check(f"{tag}/model_align_fails", fail)
-    check_outcome(check, tag, group["regs"], ZERO_CHAIN, ALIGN_FAIL if fail else ITER_DONE, {},
-                  cycles)
-    check_coefficients(check, tag, group["words"][lc.MEM_CURRENT],
-                       singular_coefficients(ZERO_CHAIN))
+    check_outcome(check, tag, group["regs"], ZERO_CHAIN, lc.ALIGN_FAIL if fail else lc.ITER_DONE,
+                  {}, cycles)
+    lc.check_coefficients(check, f"{tag}/coefficients", group["words"][lc.MEM_CURRENT],
+                          singular_coefficients(ZERO_CHAIN))
     check(f"{tag}/act_status", group["regs"]["act_status"] & 0xF == 0xD,
           f"ACT_STATUS {group['regs']['act_status']:x}")
 
@@ -287,7 +269,7 @@ def check_singular_case(groups, check, folder):
     lc.check_accumulators(check, tag, m)
     empty = int(np.sum(np.diag(m["A"]).real <= 0))
     check(f"{tag}/model_empty_columns", empty > 0, f"{empty} diagonal entries of A not positive")
-    check_outcome(check, tag, group["regs"], LOW_CHAIN, PIVOT_FAIL, {}, cycles)
+    check_outcome(check, tag, group["regs"], LOW_CHAIN, lc.PIVOT_FAIL, {}, cycles)
     current = m["data"]["current"]
     want = singular_coefficients(LOW_CHAIN)
     check(f"{tag}/coefficients", np.array_equal(current, want), lc.first_difference(current, want))
@@ -297,9 +279,10 @@ def check_singular_case(groups, check, folder):
     # TDD-off capture: still discarded for TDD, the low-power rule plays no part
     tag = f"norule{TDD_CHAIN}"
     group = groups[tag]
-    check_outcome(check, tag, group["regs"], TDD_CHAIN, SKIPPED, {"tdd": tries}, cycles,
+    check_outcome(check, tag, group["regs"], TDD_CHAIN, lc.SKIPPED, {"tdd": tries}, cycles,
                   skipped=True)
-    check_coefficients(check, tag, group["words"][lc.MEM_CURRENT], singular_coefficients(TDD_CHAIN))
+    lc.check_coefficients(check, f"{tag}/coefficients", group["words"][lc.MEM_CURRENT],
+                          singular_coefficients(TDD_CHAIN))
 
     # Tables of both banks as written
     swap = groups["swap"]["regs"]["act_status"]
@@ -312,7 +295,7 @@ def check_singular_case(groups, check, folder):
 
     # One skip and one finished iteration make a round, whichever comes first
     rounds = [groups[f"round{index}"]["regs"] for index in range(2)]
-    events = sorted(engine_names(regs["irq"] & ENGINE_BITS) for regs in rounds)
+    events = sorted(engine_names(regs["irq"] & loop.IRQ_ENGINE) for regs in rounds)
     check("round/events", events in (["ITER_DONE", "SKIPPED"], ["ITER_DONE ROLLBACK", "SKIPPED"]),
           f"events {events}")
     fields = [(regs["status"] >> 16) & 0xF for regs in rounds]
@@ -344,7 +327,7 @@ DROPOUT_CYCLES = 20
 def clip_script():
     script = base_script()
     lc.prepare_chain(script, CLIP_CHAIN, lc.RESET_TAPS, 0, lc.coefficients(lc.RESET_TAPS, 20))
-    script.write(REG_RETRY, retry_word(CLIP_TRIES, CLIP_HOLDOFF))
+    script.write(lc.REG_RETRY, retry_word(CLIP_TRIES, CLIP_HOLDOFF))
 
     # Every try clipped
     start_single(script, "all", CLIP_CHAIN, CLIP_START)
@@ -355,12 +338,12 @@ def clip_script():
     end_single(script, "all")
 
     # A try count of zero gives one try
-    script.write(REG_RETRY, retry_word(0, CLIP_HOLDOFF))
+    script.write(lc.REG_RETRY, retry_word(0, CLIP_HOLDOFF))
     start_single(script, "once", CLIP_CHAIN, ONCE_START)
     end_single(script, "once")
 
     # First try clipped, the retry clean
-    script.write(REG_RETRY, retry_word(DEFAULT_TRIES, RECOVER_HOLDOFF))
+    script.write(lc.REG_RETRY, retry_word(DEFAULT_TRIES, RECOVER_HOLDOFF))
     start_single(script, "recover", CLIP_CHAIN, RECOVER_START)
     script.wait(REG_DISCARD["clip"], 0xFFFFFFFF, 1, 2 * CAPTURE_BEATS + 2 * SETTLE,
                 label=("recover", "discard1"))
@@ -377,7 +360,7 @@ def clip_script():
 def check_clip_case(groups, check, folder):
     group = groups["all"]
     regs, cycles = group["regs"], group["cycles"]
-    check_outcome(check, "all", regs, CLIP_CHAIN, SKIPPED, {"clip": CLIP_TRIES}, skipped=True)
+    check_outcome(check, "all", regs, CLIP_CHAIN, lc.SKIPPED, {"clip": CLIP_TRIES}, skipped=True)
 
     # From one discard to the next: the hold-off, then at most one capture
     times = [cycles[f"discard{k}"] for k in range(1, CLIP_TRIES + 1)]
@@ -388,16 +371,15 @@ def check_clip_case(groups, check, folder):
     check("all/first_try", times[0] - cycles["aligned"] <= SETTLE + CAPTURE_BEATS + 8 * POLL,
           f"first discard {times[0] - cycles['aligned']} cycles after the start")
 
-    check_outcome(check, "once", groups["once"]["regs"], CLIP_CHAIN, SKIPPED, {"clip": 1},
+    check_outcome(check, "once", groups["once"]["regs"], CLIP_CHAIN, lc.SKIPPED, {"clip": 1},
                   skipped=True)
 
     group = groups["recover"]
     regs = group["regs"]
     check_outcome(check, "recover", regs, CLIP_CHAIN, 0, {"clip": 1}, iter_cycles=None)
-    check("recover/stopped_in_align", regs["align"] & 0xF == SEQ_STEP_ALIGN,
+    check("recover/stopped_in_align", regs["align"] & 0xF == lc.SEQ_STEP_ALIGN,
           f"SEQ_STATUS {regs['align']:08x}")
-    y = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Y], 3), 14, 28)
-    rails = int(np.sum(np.isin(y.real, (-8192, 8191)) | np.isin(y.imag, (-8192, 8191))))
+    rails = rail_samples(group["words"][lc.MEM_Y])
     check("recover/capture_clean", rails <= CLIP_MAX, f"{rails} feedback samples at a rail")
     discard = group["cycles"]["discard1"]
     check("recover/discard_in_burst", discard <= BURST_END + CAPTURE_BEATS + 8 * POLL,
@@ -406,7 +388,7 @@ def check_clip_case(groups, check, folder):
     group = groups["dropout"]
     regs = group["regs"]
     check_outcome(check, "dropout", regs, CLIP_CHAIN, 0, {"obs": 1}, iter_cycles=None)
-    check("dropout/stopped_in_align", regs["align"] & 0xF == SEQ_STEP_ALIGN,
+    check("dropout/stopped_in_align", regs["align"] & 0xF == lc.SEQ_STEP_ALIGN,
           f"SEQ_STATUS {regs['align']:08x}")
     discard = group["cycles"]["discard1"]
     latest = DROPOUT_START + SETTLE + CAPTURE_BEATS + 8 * POLL
@@ -446,13 +428,13 @@ def delay_script():
     script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
     for index in range(DELAY_ITERATIONS):
         tag = f"iter{index}"
-        script.wait(sm.REG_IRQ_STATUS, ENGINE_BITS, 0, lc.ITER_TIMEOUT, not_equal=True,
+        script.wait(sm.REG_IRQ_STATUS, loop.IRQ_ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
                     label=(tag, "event"))
         for name, addr in (("irq", sm.REG_IRQ_STATUS),
                            ("align_delay", lc.ALIGN_REGS["align_delay"]),
                            ("iter_cycles", loop.REG_ITER_CYCLES)):
             script.read(addr, label=(tag, name))
-        script.write(sm.REG_IRQ_STATUS, ENGINE_BITS)
+        script.write(sm.REG_IRQ_STATUS, loop.IRQ_ENGINE)
     script.write(loop.REG_SEQ_CMD, loop.SEQ_STOP)
     script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.STEP_TIMEOUT, label=("end", "idle"))
     for name, addr in DISCARDS:
@@ -482,12 +464,11 @@ def check_delay_case(groups, check, folder):
     for index in range(DELAY_ITERATIONS):
         tag = f"iter{index}"
         regs = groups[tag]["regs"]
-        bits = regs["irq"] & ENGINE_BITS
+        bits = regs["irq"] & loop.IRQ_ENGINE
         delay = delay_value(regs["align_delay"])
         print(f"  {tag}: {engine_names(bits)}, ALIGN_DELAY {delay:.4f}, "
               f"ITER_CYCLES {regs['iter_cycles']}")
-        check(f"{tag}/done", bits & ITER_DONE and not bits & (SKIPPED | PIVOT_FAIL | ALIGN_FAIL),
-              engine_names(bits))
+        check(f"{tag}/done", bits & lc.ITER_DONE and not bits & lc.ENGINE_FAILS, engine_names(bits))
         check(f"{tag}/delay", regs["align_delay"] & 0xFF == int(DELAY_TOTAL)
               and abs(delay - DELAY_TOTAL) <= lc.DELAY_TOLERANCE, f"{delay:.4f} samples")
     counts = {name: groups["end"]["regs"][name] for name, _ in DISCARDS}
@@ -528,15 +509,16 @@ def beyond_script():
 def check_beyond_case(groups, check, folder):
     group = groups["beyond"]
     frac = BEYOND_FRACS[os.path.basename(folder)]
-    z = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Z], 3), 16, 32)
-    y = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Y], 3), 14, 28)
+    z = lc.z_samples(group["words"][lc.MEM_Z])
+    y = lc.y_samples(group["words"][lc.MEM_Y])
     peak, _, d_int, _, fail = am.peak_and_fraction(am.xcorr(*am.envelopes(z, y)), lc.ALIGN_RATIO)
     total = lc.ORX_REGISTERS + BEYOND_ORX + frac
     check("beyond/model_align_fails", fail,
           f"model peak at lag {peak}, D_int {d_int}, set delay {total:.2f}")
-    check_outcome(check, "beyond", group["regs"], DELAY_CHAIN, ALIGN_FAIL if fail else ITER_DONE,
-                  {})
-    check_coefficients(check, "beyond", group["words"][lc.MEM_CURRENT], delay_coefficients())
+    check_outcome(check, "beyond", group["regs"], DELAY_CHAIN,
+                  lc.ALIGN_FAIL if fail else lc.ITER_DONE, {})
+    lc.check_coefficients(check, "beyond/coefficients", group["words"][lc.MEM_CURRENT],
+                          delay_coefficients())
     check("beyond/act_status", group["regs"]["act_status"] & 0xF == 0xD,
           f"ACT_STATUS {group['regs']['act_status']:x}")
 
@@ -655,13 +637,13 @@ def edges_script():
     # Mean power exactly at LOW_POWER is kept, one below it is discarded
     _, rule = power_rule()
     for tag, limit in (("power_at", rule), ("power_above", rule + 1)):
-        script.write(REG_LOW_POWER, limit)
+        script.write(lc.REG_LOW_POWER, limit)
         start_single(script, tag, POWER_CHAIN)
         end_single(script, tag)
         if tag == "power_at":
             lc.read_memory(script, POWER_CHAIN, lc.MEM_Z, 3 * CAPTURE_BEATS, tag)
             lc.read_memory(script, POWER_CHAIN, lc.MEM_Y, 3 * CAPTURE_BEATS, tag)
-    script.write(REG_LOW_POWER, LOW_POWER_RESET)
+    script.write(lc.REG_LOW_POWER, lc.RST_LOW_POWER)
 
     # Exactly 3 * RAIL_CYCLES clipped samples: kept at that CLIP_MAX, discarded one below
     for tag, start, clip_max in (("rail_at", RAIL_STARTS[0], 3 * RAIL_CYCLES),
@@ -674,21 +656,21 @@ def edges_script():
 
 
 def rail_samples(words):
-    y = lc.decode_samples(lc.join_words(words, 3), 14, 28)
+    y = lc.y_samples(words)
     return int(np.sum(np.isin(y.real, (-8192, 8191)) | np.isin(y.imag, (-8192, 8191))))
 
 
 def check_edges_case(groups, check, folder):
     power, rule = power_rule()
     group = groups["power_at"]
-    z = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Z], 3), 16, 32)
-    y = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Y], 3), 14, 28)
+    z = lc.z_samples(group["words"][lc.MEM_Z])
+    y = lc.y_samples(group["words"][lc.MEM_Y])
     got = int(np.sum(z.real ** 2 + z.imag ** 2)) >> LOW_POWER_SHIFT
     check("power_at/capture", got == rule, f"capture gives {got}, model {rule} (|z|^2 {power})")
     fail = am.peak_and_fraction(am.xcorr(*am.envelopes(z, y)), lc.ALIGN_RATIO)[4]
     check_outcome(check, "power_at", group["regs"], POWER_CHAIN,
-                  ALIGN_FAIL if fail else ITER_DONE, {})
-    check_outcome(check, "power_above", groups["power_above"]["regs"], POWER_CHAIN, SKIPPED,
+                  lc.ALIGN_FAIL if fail else lc.ITER_DONE, {})
+    check_outcome(check, "power_above", groups["power_above"]["regs"], POWER_CHAIN, lc.SKIPPED,
                   {"lowpwr": DEFAULT_TRIES}, skipped=True)
 
     group = groups["rail_at"]
@@ -706,14 +688,13 @@ def check_edges_case(groups, check, folder):
 
 VERIFY_CHAIN = 2
 REG_COMMIT_LEAD = 0x074
-SEQ_STEP_GENERATE, SEQ_STEP_COMMIT = 6, 8
 # Both verify captures hold far less than this mean power
 LOW_POWER_NONE = 0xFFFFFFFF
 VERIFY_DUMP = 4096
 # Raised during generate, the verify capture before the commit fails. Raised
 # during the commit, the one after it fails. The commit step is made as long
 # as it can be so that the 16-cycle polls cannot miss it.
-VERIFY_RUNS = (("before", SEQ_STEP_GENERATE), ("after", SEQ_STEP_COMMIT))
+VERIFY_RUNS = (("before", lc.SEQ_STEP_GENERATE), ("after", lc.SEQ_STEP_COMMIT))
 
 
 def verify_coefficients():
@@ -726,10 +707,10 @@ def verify_script():
     script.write(REG_COMMIT_LEAD, 256)
     status = sm.chain_addr(VERIFY_CHAIN, sm.REG_ACT_STATUS)
     for tag, step in VERIFY_RUNS:
-        script.write(REG_LOW_POWER, LOW_POWER_RESET)
+        script.write(lc.REG_LOW_POWER, lc.RST_LOW_POWER)
         start_single(script, tag, VERIFY_CHAIN)
         script.wait(loop.REG_SEQ_STATUS, 0xF, step, lc.ITER_TIMEOUT, label=(tag, "step"))
-        script.write(REG_LOW_POWER, LOW_POWER_NONE)
+        script.write(lc.REG_LOW_POWER, LOW_POWER_NONE)
         end_single(script, tag)
         script.wait(status, 0x2, 0, 2000, label=(tag, "settled"))
         script.read(status, label=(tag, "act_status"))
@@ -750,11 +731,12 @@ def check_verify_case(groups, check, folder):
 
         # A failed verify capture rolls the commit back and the iteration still counts.
         # Whether the last try also marks the chain skipped is left open by the spec.
-        check_outcome(check, tag, regs, VERIFY_CHAIN, ITER_DONE | ROLLBACK,
-                      {"lowpwr": DEFAULT_TRIES}, iter_cycles=None, either=SKIPPED)
+        check_outcome(check, tag, regs, VERIFY_CHAIN, lc.ITER_DONE | lc.ROLLBACK,
+                      {"lowpwr": DEFAULT_TRIES}, iter_cycles=None, either=lc.SKIPPED)
         check(f"{tag}/bank_restored", regs["act_status"] & 0xF == 0xD,
               f"ACT_STATUS {regs['act_status']:x}")
-        check_coefficients(check, tag, group["words"][lc.MEM_CURRENT], verify_coefficients())
+        lc.check_coefficients(check, f"{tag}/coefficients", group["words"][lc.MEM_CURRENT],
+                              verify_coefficients())
         dump_matches_tables(check, tag, window, VERIFY_CHAIN, beats, verify_coefficients())
 
 

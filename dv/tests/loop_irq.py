@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 """Closed-loop cases for the engine interrupt sources: status, enable, irq and write-one-to-clear."""
-import argparse
 import sys
 
 import numpy as np
@@ -181,8 +180,8 @@ def check_skip_align(groups, check, folder):
     # The adaptation model decides from the captured buffers whether alignment fails
     group = groups["align"]
     regs = group["regs"]
-    z = lc.decode_samples(lc.join_words(group["words"][H.SBD_MEM_Z], 3), 16, 32)
-    y = lc.decode_samples(lc.join_words(group["words"][H.SBD_MEM_Y], 3), 14, 28)
+    z = lc.z_samples(group["words"][H.SBD_MEM_Z])
+    y = lc.y_samples(group["words"][H.SBD_MEM_Y])
     fail = lc.am.peak_and_fraction(lc.am.xcorr(*lc.am.envelopes(z, y)), ALIGN_RATIO_MAX)[4]
     check("align/model_fails", fail, "" if fail else "the model aligns this capture")
     started(check, "align", regs)
@@ -245,11 +244,8 @@ def check_pivot(groups, check, folder):
     check_discards(check, "pivot", regs, {})
     check_idle(check, "pivot", regs)
     check("pivot/iter_cycles", regs["iter_cycles"] == 0, f"ITER_CYCLES {regs['iter_cycles']}")
-    words = group["words"][H.SBD_MEM_COEF]
-    want = [int(v) & 0xFFFFFFFF for pair in zip(*lc.am.parts(lc.coefficients(lc.RESET_TAPS, 31)))
-            for v in pair]
-    check("pivot/coefficients_kept", words == want,
-          f"{sum(g != w for g, w in zip(words, want))} of {len(want)} words differ")
+    lc.check_coefficients(check, "pivot/coefficients_kept", group["words"][H.SBD_MEM_COEF],
+                          lc.coefficients(lc.RESET_TAPS, 31))
 
 
 # Finished iteration rolled back by its verify capture
@@ -298,11 +294,8 @@ def check_rollback(groups, check, folder):
     check("rollback/bank", regs["act_status"] & (bank | H.SBD_ACT_STATUS_PENDING)
           == regs["before"] & bank, f"ACT_STATUS {regs['before']:x} before, "
           f"{regs['act_status']:x} after")
-    words = group["words"][H.SBD_MEM_COEF]
-    want = [int(v) & 0xFFFFFFFF for pair in zip(*lc.am.parts(lc.coefficients(lc.RESET_TAPS, 32)))
-            for v in pair]
-    check("rollback/coefficients_restored", words == want,
-          f"{sum(g != w for g, w in zip(words, want))} of {len(want)} words differ")
+    lc.check_coefficients(check, "rollback/coefficients_restored",
+                          group["words"][H.SBD_MEM_COEF], lc.coefficients(lc.RESET_TAPS, 32))
 
 
 CASES = {
@@ -312,17 +305,5 @@ CASES = {
 }
 
 
-# Run
-
-def run_case(binary, name):
-    make_script, checker, stimulus = CASES[name]
-    return lc.run_script(binary, name, make_script(), checker, stimulus)
-
-
-def main():
-    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
-    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(lc.main(__doc__, CASES))

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 """Closed-loop reset in every sequencer step, then an access and a beat in the first cycle after it."""
-import argparse
 import sys
 
 import numpy as np
@@ -67,12 +66,7 @@ def prepare_chain(script, chain, coef):
     past, which is taken at once as a late commit.
     """
     script.write(H.SBD_CHAIN_REG(chain, H.SBD_REG_ACT_CTRL), H.SBD_ACT_CTRL_BYPASS)
-    script.write(H.SBD_REG_MEM_ADDR, chain << H.SBD_MEM_ADDR_CHAIN_SHIFT
-                 | H.SBD_MEM_COEF << H.SBD_MEM_ADDR_MEM_SHIFT)
-    coef_i, coef_q = lc.am.parts(coef)
-    for column in range(lc.am.COLUMNS):
-        script.write(H.SBD_REG_MEM_DATA, int(coef_i[column]))
-        script.write(H.SBD_REG_MEM_DATA, int(coef_q[column]))
+    lc.write_coefficients(script, chain, coef)
     gains, slopes = lc.chain_tables(coef, lc.RESET_TAPS, 0)
     status = H.SBD_CHAIN_REG(chain, H.SBD_REG_ACT_STATUS)
     loop.load_tables(script, chain, gains, slopes)
@@ -202,15 +196,5 @@ CASES = {
 }
 
 
-def run_case(binary, name):
-    make_script, checker = CASES[name]
-    return lc.run_script(binary, name, make_script(), checker)
-
-
-def main():
-    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
-    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(lc.main(__doc__, CASES))

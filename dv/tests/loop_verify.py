@@ -229,8 +229,6 @@ def ratio_statistics(ratio):
 
 # Closed-loop rollback cases
 
-SEQ_STEP_VERIFY_AFTER = 9
-IRQ_ROLLBACK = 1 << 17
 DUMP_BEATS = 2048
 MODEL_CAPTURES = 400
 CASE_SEED = 21
@@ -263,11 +261,7 @@ def prepare(script, case):
     if case.taps != lc.RESET_TAPS:
         script.write(sm.chain_addr(chain, sm.REG_ACT_TAPS), case.taps)
     script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), 1 | (case.shift << 4))
-    script.write(loop.REG_MEM_ADDR, (chain << 20) | (lc.MEM_CURRENT << 16))
-    cI, cQ = am.parts(case.coef)
-    for column in range(am.COLUMNS):
-        script.write(loop.REG_MEM_DATA, int(cI[column]))
-        script.write(loop.REG_MEM_DATA, int(cQ[column]))
+    lc.write_coefficients(script, chain, case.coef)
     gains, slopes, _ = case.old
     loop.load_tables(script, chain, gains, slopes)
     loop.commit(script, chain, 0)
@@ -294,7 +288,7 @@ def rollback_script(case):
     script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
 
     # New tables on the DAC while the verify after the commit runs
-    script.wait(loop.REG_SEQ_STATUS, 0xF, SEQ_STEP_VERIFY_AFTER, lc.ITER_TIMEOUT,
+    script.wait(loop.REG_SEQ_STATUS, 0xF, lc.SEQ_STEP_VERIFY_AFTER, lc.ITER_TIMEOUT,
                 label=(tag, "verify_after"))
     script.read(status, label=(tag, "status_new"))
     script.dump(DUMP_BEATS, 1 << chain)
@@ -383,14 +377,14 @@ def check_rollback_case(case, groups, check, folder):
 
     irq = regs["irq"]
     names = [n for k, n in enumerate(loop.IRQ_NAMES) if (irq >> (16 + k)) & 1]
-    check(f"{tag}/rolled_back", irq & lc.ITER_DONE and irq & IRQ_ROLLBACK
+    check(f"{tag}/rolled_back", irq & lc.ITER_DONE and irq & lc.ROLLBACK
           and not irq & lc.ENGINE_FAILS, " ".join(names))
     bank = regs["status_old"] & 1
     check(f"{tag}/banks", regs["status_old"] & 0xF == 0xC | bank
           and regs["status_new"] & 0x3 == 1 - bank and regs["status_end"] & 0x3 == bank,
           f"ACT_STATUS {regs['status_old']:x}, {regs['status_new']:x} in verify, "
           f"{regs['status_end']:x} at the end")
-    check(f"{tag}/dump_in_verify", regs["step_after_dump"] & 0xF == SEQ_STEP_VERIFY_AFTER,
+    check(f"{tag}/dump_in_verify", regs["step_after_dump"] & 0xF == lc.SEQ_STEP_VERIFY_AFTER,
           f"SEQ_STATUS {regs['step_after_dump']:08x} after the second window")
 
     # Coefficients: MU zero keeps them, and the rollback restores them
@@ -398,7 +392,7 @@ def check_rollback_case(case, groups, check, folder):
     for name, memory, want in (("pending", lc.MEM_PENDING, pending),
                                ("current", lc.MEM_CURRENT, case.coef),
                                ("previous", lc.MEM_PREVIOUS, case.coef)):
-        got = read_coefficients(group["words"][memory])
+        got = lc.coefficient_values(group["words"][memory])
         check(f"{tag}/{name}", np.array_equal(got, want), lc.first_difference(got, want))
 
     # DAC output before, during and after, against the actuator model
@@ -423,7 +417,7 @@ def check_rollback_case(case, groups, check, folder):
     runs = lc.find_run(case.model.x, x)
     matched = max((run[1] for run in runs), default=0)
     check(f"{tag}/verify_capture_is_x", matched == VERIFY_BEATS, f"{matched} of {VERIFY_BEATS}")
-    y = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Y], 3), 14, 28)
+    y = lc.y_samples(group["words"][lc.MEM_Y])
     x = complex_samples(x)
     signed = {name: lc.signed(regs[name], 32) for name in lc.ALIGN_REGS}
     h = np.array([signed[f"farrow{k}"] for k in range(4)], np.int64)
@@ -518,11 +512,6 @@ def refined_script(case):
     return script
 
 
-def read_coefficients(words):
-    return np.array([complex(lc.signed(words[2 * k], 32), lc.signed(words[2 * k + 1], 32))
-                     for k in range(am.COLUMNS)])
-
-
 def true_level(model, coef, rng):
     """Mean verify error of the tables of coef over many model captures."""
     gains, slopes, _ = model.tables(coef)
@@ -539,8 +528,8 @@ def check_refined_case(case, groups, check, folder):
         tag = f"iteration{iteration}"
         group = groups[tag]
         irq = group["regs"]["irq"]
-        rolled = bool(irq & IRQ_ROLLBACK)
-        current, previous, pending = (read_coefficients(group["words"][memory]) for memory in
+        rolled = bool(irq & lc.ROLLBACK)
+        current, previous, pending = (lc.coefficient_values(group["words"][memory]) for memory in
                                       (lc.MEM_CURRENT, lc.MEM_PREVIOUS, lc.MEM_PENDING))
         old = true_level(case.model, previous, rng)
         new = true_level(case.model, pending, rng)
