@@ -171,6 +171,14 @@ def baseline_script():
     return script
 
 
+def load_both_banks(script, chain, gains, slopes):
+    """Tables into the shadow bank, a swap, then the same tables into the other bank."""
+    load_tables(script, chain, gains, slopes)
+    commit(script, chain, 0)
+    script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 2000)
+    load_tables(script, chain, gains, slopes)
+
+
 def identity_coefficients(script, chain):
     script.write(REG_MEM_ADDR, (chain << 20) | (MEM_CURRENT << 16))
     for column in range(24):
@@ -197,10 +205,7 @@ def adapt_script():
             script.read(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0xE, 0xC)
             script.read(sm.chain_addr(chain, sm.REG_ACT_CTRL), 0x1, 0x0)
             continue
-        load_tables(script, chain, gains, slopes)
-        commit(script, chain, 0)
-        script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 2000)
-        load_tables(script, chain, gains, slopes)
+        load_both_banks(script, chain, gains, slopes)
         script.read(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0xF, 0xD)
         script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), 0x10 if chain == SHIFT_CHAIN else 0)
 
@@ -399,6 +404,10 @@ class Checks:
             self.failed.append(name)
 
 
+def irq_names(bits):
+    return " ".join(name for k, name in enumerate(IRQ_NAMES) if (bits >> (16 + k)) & 1)
+
+
 def window_aclr(window, chain):
     return sa.aclr(pa_record(window["chains"][chain][2]))
 
@@ -452,11 +461,10 @@ def check_adapt(folder, stims, check):
     iterations = []
     for index, (cycle, reads) in enumerate(events):
         bits = reads.get(sm.REG_IRQ_STATUS, 0)
-        names = [n for k, n in enumerate(IRQ_NAMES) if (bits >> (16 + k)) & 1]
         cycles = reads.get(REG_ITER_CYCLES)
         if bits & (1 << 16):
             iterations.append(cycles)
-        print(f"  event {index} cycle {cycle}: {' '.join(names)}, ITER_CYCLES {cycles}, "
+        print(f"  event {index} cycle {cycle}: {irq_names(bits)}, ITER_CYCLES {cycles}, "
               f"SEQ_STATUS {reads.get(REG_SEQ_STATUS, 0):08x}, "
               f"ALIGN_DELAY {reads.get(REG_ALIGN_DELAY, 0):08x}, "
               f"UNREFINED_ERR {reads.get(REG_UNREFINED_ERR, 0)}")

@@ -83,11 +83,7 @@ def prepare_chain(script, chain, taps, shift, coef):
 
     write_coefficients(script, chain, coef)
 
-    gains, slopes = chain_tables(coef, taps, shift)
-    loop.load_tables(script, chain, gains, slopes)
-    loop.commit(script, chain, 0)
-    script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 2000)
-    loop.load_tables(script, chain, gains, slopes)
+    loop.load_both_banks(script, chain, *chain_tables(coef, taps, shift))
     script.read(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0xF, 0xD)
     script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), shift << 4)
 
@@ -469,8 +465,7 @@ def check_time_case(groups, check, folder):
     group = groups["time"]
     regs = group["regs"]
     irq = regs["irq"]
-    names = [n for k, n in enumerate(loop.IRQ_NAMES) if (irq >> (16 + k)) & 1]
-    check("time/iter_done", irq & ITER_DONE and not irq & ENGINE_FAILS, " ".join(names))
+    check("time/iter_done", irq & ITER_DONE and not irq & ENGINE_FAILS, loop.irq_names(irq))
     cycles = regs["iter_cycles"]
     check("time/budget", 0 < cycles <= ITER_BUDGET, f"ITER_CYCLES {cycles}")
 
@@ -827,14 +822,14 @@ def run_script(binary, name, script, analyse, stimulus=loop.stimulus, plusargs=Q
     return check.failed
 
 
-def main(description, cases):
-    """Command line of a suite whose cases are (script, checker) or (script, checker, stimulus)."""
-    def run_case(binary, name):
+def main(description, cases, run_case=None):
+    """Command line of a suite, by default one whose cases are (script, checker[, stimulus])."""
+    def run_listed(binary, name):
         make_script, checker, *stimulus = cases[name]
         return run_script(binary, name, make_script(), checker, *stimulus)
 
     parser = loop.case_arguments(argparse.ArgumentParser(description=description), cases)
-    return loop.run_cases(loop.chosen(parser.parse_args(), cases), run_case)
+    return loop.run_cases(loop.chosen(parser.parse_args(), cases), run_case or run_listed)
 
 
 if __name__ == "__main__":

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 """Closed-loop control cases: stops, mask and mode changes, lane rotation, rollback and reset."""
-import argparse
 import sys
 
 import numpy as np
@@ -437,10 +436,5 @@ def run_case(binary, name):
     return lc.run_script(binary, name, script, analyse, timeout=SIM_TIMEOUT)
 
 
-def main():
-    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
-    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(lc.main(__doc__, CASES, run_case))

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 """Closed-loop corner cases of the adaptation engine: skips, retries, pivot failure, delay."""
-import argparse
 import bisect
 import os
 import sys
@@ -81,7 +80,7 @@ def read_coefficients(script, chain, tag):
 # Read-back checks
 
 def engine_names(bits):
-    return " ".join(n for k, n in enumerate(loop.IRQ_NAMES) if (bits >> (16 + k)) & 1) or "none"
+    return loop.irq_names(bits) or "none"
 
 
 def check_outcome(check, tag, regs, chain, irq, discards, iter_cycles=0, skipped=None,
@@ -780,10 +779,5 @@ def run_case(binary, name):
                          case["plusargs"])
 
 
-def main():
-    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
-    return loop.run_cases(loop.chosen(parser.parse_args(), CASES), run_case)
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(lc.main(__doc__, CASES, run_case))

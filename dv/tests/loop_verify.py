@@ -262,11 +262,7 @@ def prepare(script, case):
         script.write(sm.chain_addr(chain, sm.REG_ACT_TAPS), case.taps)
     script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), 1 | (case.shift << 4))
     lc.write_coefficients(script, chain, case.coef)
-    gains, slopes, _ = case.old
-    loop.load_tables(script, chain, gains, slopes)
-    loop.commit(script, chain, 0)
-    script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 2000)
-    loop.load_tables(script, chain, gains, slopes)
+    loop.load_both_banks(script, chain, *case.old[:2])
     script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), case.shift << 4)
 
 
@@ -376,9 +372,8 @@ def check_rollback_case(case, groups, check, folder):
         check(f"{tag}/design_clamp", clamped == case.clamped, f"clamped tables {clamped}")
 
     irq = regs["irq"]
-    names = [n for k, n in enumerate(loop.IRQ_NAMES) if (irq >> (16 + k)) & 1]
     check(f"{tag}/rolled_back", irq & lc.ITER_DONE and irq & lc.ROLLBACK
-          and not irq & lc.ENGINE_FAILS, " ".join(names))
+          and not irq & lc.ENGINE_FAILS, loop.irq_names(irq))
     bank = regs["status_old"] & 1
     check(f"{tag}/banks", regs["status_old"] & 0xF == 0xC | bank
           and regs["status_new"] & 0x3 == 1 - bank and regs["status_end"] & 0x3 == bank,
