@@ -113,7 +113,7 @@ Verilator wrote for the last build is newer than the binary, so an edit of
 Every closed-loop suite runs the same ``tb_loop`` build in ``build/loop``,
 with the interrupt monitor bound in, and writes its case folders below
 ``build/loop/cases``. The suites start side by side under ``run.py``, so the
-build holds a file lock: the first suite builds and the others wait for it
+build holds a file lock. The first suite builds, and the others wait for it
 and then find the binary up to date.
 
 Power amplifier
