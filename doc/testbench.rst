@@ -114,7 +114,9 @@ Every closed-loop suite runs the same ``tb_loop`` build in ``build/loop``,
 with the interrupt monitor bound in, and writes its case folders below
 ``build/loop/cases``. The suites start side by side under ``run.py``, so the
 build holds a file lock. The first suite builds, and the others wait for it
-and then find the binary up to date.
+and then find the binary up to date. ``run.py`` passes its root to the suites
+in ``SBD_TEST_ROOT``, so a coverage run keeps this build and its cases in its
+own tree of links.
 
 Power amplifier
 ---------------

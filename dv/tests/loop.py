@@ -10,7 +10,10 @@ import time
 
 import numpy as np
 
-ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+# Python resolves the links of a shadow tree (see coverage.py) when it imports this
+# module, so run.py names the root it started the suite in
+ROOT = os.environ.get("SBD_TEST_ROOT") or os.path.abspath(
+    os.path.join(os.path.dirname(__file__), "..", ".."))
 BUILD = os.path.join(ROOT, "build", "loop")
 sys.path[:0] = [os.path.join(ROOT, "dv", "model"), os.path.join(ROOT, "dv", "tests")]
 

@@ -266,7 +266,8 @@ def run_suite(item):
     log = os.path.join(ROOT, "build", f"{name}.log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
     with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                env=dict(os.environ, SBD_TEST_ROOT=ROOT))
     with open(log) as handle:
         lines = [line.strip() for line in handle if line.strip()]
     last = lines[-1] if lines else "no output"
