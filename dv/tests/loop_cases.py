@@ -2,10 +2,7 @@
 """Closed-loop adaptation cases: engine results read back and compared with the adaptation model."""
 import argparse
 import math
-import os
-import subprocess
 import sys
-import time
 
 import numpy as np
 import scipy.linalg
@@ -15,21 +12,24 @@ import sbd_adapt_model as am
 
 sm = loop.sm
 
-BUILD = os.path.join(loop.ROOT, "build", "adapt")
-
 # Registers and memories beyond those of loop.py
 REG_LOADING = 0x060
 REG_MU = 0x064
 REG_REFINE = 0x068
 REG_ALIGN_RATIO = 0x05C
+REG_RETRY = 0x050
+REG_LOW_POWER = 0x058
+RST_LOW_POWER = 0x00100000
 ALIGN_REGS = {"align_delay": 0x090, "gain_i": 0x094, "gain_q": 0x098, "dc_i": 0x09C,
               "dc_q": 0x0A0, "recip_i": 0x0A4, "recip_q": 0x0A8, "recip_shift": 0x0AC,
               "farrow0": 0x0B0, "farrow1": 0x0B4, "farrow2": 0x0B8, "farrow3": 0x0BC}
 MEM_Z, MEM_Y, MEM_ACC, MEM_CURRENT, MEM_PREVIOUS, MEM_PENDING, MEM_SOLUTION = range(7)
 SEQ_SINGLE = 1
-SEQ_STEP_GENERATE = 6
-ITER_DONE = 1 << 16
-ENGINE_FAILS = 0x1C << 16
+SEQ_STEP_CAPTURE, SEQ_STEP_ALIGN = 2, 3
+SEQ_STEP_GENERATE, SEQ_STEP_VERIFY_BEFORE, SEQ_STEP_COMMIT, SEQ_STEP_VERIFY_AFTER = 6, 7, 8, 9
+SEQ_STOP_PENDING = 1 << 9
+ITER_DONE, ROLLBACK, SKIPPED, PIVOT_FAIL, ALIGN_FAIL = (1 << (16 + k) for k in range(5))
+ENGINE_FAILS = SKIPPED | PIVOT_FAIL | ALIGN_FAIL
 
 CAPTURE_BEATS = 2731
 ACC_ITEMS = 326
@@ -73,23 +73,6 @@ def coefficients(taps, seed):
     return coef
 
 
-class Script(loop.Script):
-    """Script whose reads and waits carry labels for the analysis."""
-
-    def __init__(self):
-        super().__init__()
-        self.labels = []
-        self.wait_labels = []
-
-    def read(self, addr, mask=loop.ANY, value=0, label=None):
-        super().read(addr, mask, value)
-        self.labels.append(label)
-
-    def wait(self, addr, mask, value, timeout, not_equal=False, label=None):
-        super().wait(addr, mask, value, timeout, not_equal)
-        self.wait_labels.append(label)
-
-
 # Script pieces
 
 def prepare_chain(script, chain, taps, shift, coef):
@@ -98,21 +81,17 @@ def prepare_chain(script, chain, taps, shift, coef):
         script.write(sm.chain_addr(chain, sm.REG_ACT_TAPS), taps)
     script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), 1 | (shift << 4))
 
-    script.write(loop.REG_MEM_ADDR, (chain << 20) | (MEM_CURRENT << 16))
-    cI, cQ = am.parts(coef)
-    for column in range(am.COLUMNS):
-        script.write(loop.REG_MEM_DATA, int(cI[column]))
-        script.write(loop.REG_MEM_DATA, int(cQ[column]))
+    write_coefficients(script, chain, coef)
 
-    _, _, gain, slope = am.tablegen(coef, taps, shift, sm.RST_GAIN_LIMIT)
-    gains = np.stack(am.parts(gain), axis=-1)
-    slopes = np.stack(am.parts(slope), axis=-1)
-    loop.load_tables(script, chain, gains, slopes)
-    loop.commit(script, chain, 0)
-    script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 2000)
-    loop.load_tables(script, chain, gains, slopes)
+    loop.load_both_banks(script, chain, *chain_tables(coef, taps, shift))
     script.read(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0xF, 0xD)
     script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), shift << 4)
+
+
+def write_coefficients(script, chain, coef):
+    script.write(loop.REG_MEM_ADDR, (chain << 20) | (MEM_CURRENT << 16))
+    for word in coefficient_words(coef):
+        script.write(loop.REG_MEM_DATA, word)
 
 
 def read_memory(script, chain, memory, words, tag):
@@ -162,11 +141,15 @@ def read_results(script, tag, chain, capture=True):
     read_memory(script, chain, MEM_SOLUTION, 2 * SOLUTION_ITEMS, tag)
 
 
-def base_script():
-    script = Script()
+def configure(script):
     loop.setup_chains(script)
     script.write(REG_ALIGN_RATIO, ALIGN_RATIO)
     script.write(REG_LOADING, LOADING)
+
+
+def base_script():
+    script = loop.Script()
+    configure(script)
     return script
 
 
@@ -192,12 +175,31 @@ def decode_samples(items, width, stride):
     return np.array(out)
 
 
+def z_samples(words):
+    return decode_samples(join_words(words, 3), 16, 32)
+
+
+def y_samples(words):
+    return decode_samples(join_words(words, 3), 14, 28)
+
+
+def coefficient_words(coef):
+    """Coefficient memory words, I then Q of every column."""
+    coef_i, coef_q = am.parts(coef)
+    return [int(v) & 0xFFFFFFFF for pair in zip(coef_i, coef_q) for v in pair]
+
+
+def coefficient_values(words):
+    return np.array([complex(signed(words[2 * k], 32), signed(words[2 * k + 1], 32))
+                     for k in range(am.COLUMNS)])
+
+
 def decode(words):
     """Memories of one iteration from their read-back words."""
     result = {}
     if MEM_Z in words:
-        result["z"] = decode_samples(join_words(words[MEM_Z], 3), 16, 32)
-        result["y"] = decode_samples(join_words(words[MEM_Y], 3), 14, 28)
+        result["z"] = z_samples(words[MEM_Z])
+        result["y"] = y_samples(words[MEM_Y])
     acc = join_words(words[MEM_ACC], 6)
     acc = [(signed(v, 96), signed(v >> 96, 96)) for v in acc]
     A = np.zeros((am.COLUMNS, am.COLUMNS), complex)
@@ -213,9 +215,7 @@ def decode(words):
     result["Ee"], result["Ez"] = acc[ADDR_EE], acc[ADDR_EZ]
     for name, memory in (("current", MEM_CURRENT), ("previous", MEM_PREVIOUS),
                          ("pending", MEM_PENDING)):
-        w = words[memory]
-        result[name] = np.array([complex(signed(w[2 * k], 32), signed(w[2 * k + 1], 32))
-                                 for k in range(am.COLUMNS)])
+        result[name] = coefficient_values(words[memory])
 
     # Solution entries: 28-bit I and Q mantissas and a 6-bit exponent
     solution = []
@@ -289,6 +289,13 @@ def model_capture(group, taps):
                 d_read=d_read, W_read=W_read, S_read=S_read, A=A, b=b, Ee=Ee, Ez=Ez)
 
 
+def check_coefficients(check, name, words, coef):
+    want = coefficient_words(coef)
+    wrong = [k for k, (g, w) in enumerate(zip(words, want)) if g != w]
+    check(name, len(words) == len(want) and not wrong,
+          f"{len(wrong)} of {len(want)} words differ" if wrong else "")
+
+
 def first_difference(got, want):
     got, want = np.asarray(got), np.asarray(want)
     wrong = np.argwhere(got != want)
@@ -347,7 +354,7 @@ def accumulators_script():
 
 
 
-def check_accumulators_case(groups, check):
+def check_accumulators_case(groups, check, folder):
     results = {}
     for rotation in ROTATIONS:
         name = f"rot{rotation}"
@@ -440,7 +447,7 @@ def check_solution(check, name, group, taps):
     return applies
 
 
-def check_solution_case(groups, check):
+def check_solution_case(groups, check, folder):
     for tag, _, taps in SOLVE_RUNS:
         refined = check_solution(check, tag, groups[tag], taps)
     check(f"{tag}/refined_applies", refined, "" if refined else "capture too ill-conditioned for the target")
@@ -454,12 +461,11 @@ def time_script():
     return script
 
 
-def check_time_case(groups, check):
+def check_time_case(groups, check, folder):
     group = groups["time"]
     regs = group["regs"]
     irq = regs["irq"]
-    names = [n for k, n in enumerate(loop.IRQ_NAMES) if (irq >> (16 + k)) & 1]
-    check("time/iter_done", irq & ITER_DONE and not irq & ENGINE_FAILS, " ".join(names))
+    check("time/iter_done", irq & ITER_DONE and not irq & ENGINE_FAILS, loop.irq_names(irq))
     cycles = regs["iter_cycles"]
     check("time/budget", 0 < cycles <= ITER_BUDGET, f"ITER_CYCLES {cycles}")
 
@@ -468,7 +474,7 @@ def check_time_case(groups, check):
     check("time/elapsed", seen - 16 - 256 <= cycles <= seen, f"ITER_CYCLES {cycles}, seen {seen}")
 
     data = decode(group["words"])
-    if irq & (1 << 17):
+    if irq & ROLLBACK:
         check("time/restored", np.array_equal(data["current"], data["previous"]), "rollback")
     else:
         check("time/kept", np.array_equal(data["current"], data["pending"]), "kept")
@@ -486,7 +492,7 @@ def tap_sets_script():
     return script
 
 
-def check_tap_sets_case(groups, check):
+def check_tap_sets_case(groups, check, folder):
     m = model_capture(groups["taps"], TAP_SET)
     check_alignment(check, "taps", m)
     check_accumulators(check, "taps", m)
@@ -501,24 +507,6 @@ def check_tap_sets_case(groups, check):
     ok = (not off.any() and not inner.any() and np.all(diag == 7680 * 2 ** 30)
           and not b[masked].any() and masked.sum() == 3)
     check("taps/masked_table", ok, f"diagonal {diag.real.tolist()}")
-
-
-class RefusalScript(Script):
-    """Script with writes that must answer pslverr."""
-
-    def __init__(self):
-        super().__init__()
-        self.refused = set()
-
-    def write_refused(self, addr, data):
-        self.refused.add(len(self.cmds))
-        self.write(addr, data)
-
-    def text(self):
-        lines = super().text().splitlines()
-        for index in self.refused:
-            lines[index] = lines[index][:-1] + "1"
-        return "\n".join(lines) + "\n"
 
 
 def chain_tables(coef, taps, shift):
@@ -551,7 +539,7 @@ def periodic_actuator(x, gains, slopes, taps=RESET_TAPS, shift=0):
 
 def capture_beats(words):
     """Capture buffer words as (beats, 3, 2) integer I and Q."""
-    samples = decode_samples(join_words(words, 3), 16, 32)
+    samples = z_samples(words)
     return np.stack([samples.real, samples.imag], axis=-1).astype(np.int64).reshape(-1, 3, 2)
 
 
@@ -570,9 +558,6 @@ def find_run(sequence, run):
 
 VERIFY_CHAIN = 0
 VERIFY_BEATS = 776
-SEQ_STEP_CAPTURE = 2
-SEQ_STEP_VERIFY_BEFORE = 7
-SEQ_STOP_PENDING = 1 << 9
 
 
 def verify_coefficients():
@@ -604,7 +589,7 @@ def verify_script():
     return script
 
 
-def check_verify_case(groups, check):
+def check_verify_case(groups, check, folder):
     group = groups["verify"]
     regs = group["regs"]
     check("verify/reached_verify_before", regs["verify_before"] & 0xF == SEQ_STEP_VERIFY_BEFORE,
@@ -665,10 +650,7 @@ def hold_coefficients():
 
 
 def hold_script():
-    script = RefusalScript()
-    loop.setup_chains(script)
-    script.write(REG_ALIGN_RATIO, ALIGN_RATIO)
-    script.write(REG_LOADING, LOADING)
+    script = base_script()
 
     # Old tables active, new ones in the shadow bank
     old, new = hold_coefficients()
@@ -710,7 +692,7 @@ def hold_script():
 
     # Generate owns the shadow bank, so a software commit is refused
     script.wait(loop.REG_SEQ_STATUS, 0xF, SEQ_STEP_GENERATE, STEP_TIMEOUT, label=("hold", "generate"))
-    script.write_refused(sm.chain_addr(HOLD_CHAIN, sm.REG_COMMIT), 0)
+    script.write(sm.chain_addr(HOLD_CHAIN, sm.REG_COMMIT), 0, err=True)
     script.read(status, label=("hold", "refused"))
     script.read(loop.REG_SEQ_STATUS, label=("hold", "refused_step"))
     script.at(script.cycle + 64)
@@ -723,7 +705,7 @@ def hold_script():
     return script
 
 
-def check_hold_case(groups, check):
+def check_hold_case(groups, check, folder):
     group = groups["hold"]
     regs, cycles = group["regs"], group["cycles"]
     commit_beat = HOLD_START + HOLD_COMMIT_AT
@@ -754,7 +736,7 @@ def check_hold_case(groups, check):
     check("hold/no_engine_failure", not regs["irq"] & ENGINE_FAILS, f"IRQ_STATUS {regs['irq']:08x}")
 
     # Where the capture sits in the dump of the DAC beats
-    windows = loop.read_dumps(os.path.join(BUILD, "cases", "commit_during_capture"))
+    windows = loop.read_dumps(folder)
     check("hold/dump_window", len(windows) == 1 and windows[0]["complete"])
     if not windows or not windows[0]["complete"]:
         return
@@ -815,40 +797,18 @@ CASES = {
 }
 
 
-# Build and run
+# Run
 
-def write_case(name, script):
-    folder = os.path.join(BUILD, "cases", name)
-    os.makedirs(folder, exist_ok=True)
-    for chain in range(loop.CHAINS):
-        loop.write_stimulus(folder, chain, *loop.stimulus(chain))
-    with open(os.path.join(folder, "cmds.txt"), "w") as handle:
-        handle.write(script.text())
-    cycles = script.cycle + 2
-    with open(os.path.join(folder, "meta.txt"), "w") as handle:
-        handle.write(f"cycles {cycles}\nwatchdog {cycles + script.waits}\n")
-    return folder
+# An analysis that trips over a missing or malformed read fails the case
+ANALYSIS_ERRORS = (KeyError, ValueError, IndexError, OverflowError, OSError,
+                   np.linalg.LinAlgError)
 
 
-def simulate(binary, folder, name):
-    command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
-               "+verilator+quiet"] + QUIET_RECEIVER
-    start = time.time()
-    result = subprocess.run(command, cwd=loop.ROOT, capture_output=True, text=True,
-                            timeout=loop.SIM_TIMEOUT)
-    log = result.stdout + result.stderr
-    with open(os.path.join(folder, "sim.log"), "w") as handle:
-        handle.write(log)
-    verdict = next((line for line in log.splitlines() if line.startswith(("PASS", "FAIL"))),
-                   f"FAIL {name} no verdict")
-    return verdict, time.time() - start
-
-
-def run_case(binary, name):
-    make_script, checker = CASES[name]
-    script = make_script()
-    folder = write_case(name, script)
-    verdict, elapsed = simulate(binary, folder, name)
+def run_script(binary, name, script, analyse, stimulus=loop.stimulus, plusargs=QUIET_RECEIVER,
+               timeout=loop.SIM_TIMEOUT):
+    """Run a labelled script and hand its reads to analyse(groups, check, folder)."""
+    folder = loop.write_case(name, script, stimulus)
+    verdict, elapsed = loop.simulate(binary, folder, name, plusargs, timeout)
     print(f"{name}: {verdict} ({elapsed:.0f} s)")
     check = loop.Checks()
     check("simulation", verdict.startswith("PASS"), verdict)
@@ -856,35 +816,21 @@ def run_case(binary, name):
     check("read_log", complete, "" if complete else "reads missing from the log")
     if verdict.startswith("PASS") and complete:
         try:
-            checker(groups, check)
-        except (KeyError, ValueError, OverflowError, np.linalg.LinAlgError) as error:
+            analyse(groups, check, folder)
+        except ANALYSIS_ERRORS as error:
             check("analysis", False, f"{type(error).__name__}: {error}")
-    return not check.failed
+    return check.failed
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", choices=sorted(CASES), action="append",
-                        help="run this case only, can be repeated")
-    args = parser.parse_args()
+def main(description, cases, run_case=None):
+    """Command line of a suite, by default one whose cases are (script, checker[, stimulus])."""
+    def run_listed(binary, name):
+        make_script, checker, *stimulus = cases[name]
+        return run_script(binary, name, make_script(), checker, *stimulus)
 
-    loop.BUILD = BUILD
-    binary = loop.build()
-    names = args.only or list(CASES)
-    if binary is None:
-        print(f"0 passed, {len(names)} failed")
-        return 1
-    passed = failed = 0
-    for name in names:
-        if run_case(binary, name):
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    parser = loop.case_arguments(argparse.ArgumentParser(description=description), cases)
+    return loop.run_cases(loop.chosen(parser.parse_args(), cases), run_case or run_listed)
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(__doc__, CASES))

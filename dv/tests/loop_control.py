@@ -1,10 +1,6 @@
 #!/usr/bin/env python3
 """Closed-loop control cases: stops, mask and mode changes, lane rotation, rollback and reset."""
-import argparse
-import os
-import subprocess
 import sys
-import time
 
 import numpy as np
 
@@ -15,32 +11,22 @@ import sbd_pa as sp
 
 sm = loop.sm
 
-BUILD = os.path.join(loop.ROOT, "build", "control")
 CHAIN = 0
 TAPS = lc.RESET_TAPS
 
 # Step numbers of SEQ_STATUS
 STEP_NAMES = {1: "select", 2: "capture", 3: "align", 4: "correlate", 5: "solve", 6: "generate",
               7: "verify_before", 8: "commit", 9: "verify_after", 10: "decide"}
-STEP_GENERATE = 6
-STEP_COMMIT = 8
 STEP_MASK = 0xF
 CHAIN_FIELD = 0x30
-STOP_PENDING = 1 << 9
-ROLLBACK = 1 << 17
-SKIPPED = 1 << 18
-ENGINE_EVENTS = 0x1F << 16
 REG_SEQ_CTRL = loop.REG_SEQ_CTRL
 REG_SEQ_STATUS = loop.REG_SEQ_STATUS
-REG_LOW_POWER = 0x058
-REG_RETRY = 0x050
 REG_DISCARD_LOWPWR = 0x08C
 RESET_RETRY = 0x04000003
 # The error case runs at a 5 % verify margin, below the reset value, so the
 # rise that switching CFR off gives is enough to roll back
 REG_VERIFY_MARGIN = 0x070
 ERROR_VERIFY_MARGIN = 3277
-RESET_LOW_POWER = 0x00100000
 
 # The refinement runs inside the solve step, so it is stopped there with REFINE steps set
 REFINE_STEPS = 12
@@ -55,37 +41,6 @@ RESET_LENGTH = 8
 SIM_TIMEOUT = 1800
 
 
-class Script(lc.Script):
-    """Labelled script with the mid-run reset of the case files and named dumps."""
-
-    def __init__(self):
-        super().__init__()
-        self.dump_tags = []
-
-    def tagged_dump(self, tag, length, chains):
-        self.dump(length, chains)
-        self.dump_tags.append(tag)
-
-    def reset(self, length):
-        self.cmds.append(("RST", self.cycle, length))
-        self.cycle += length + 1
-
-    # The parent writes every other kind of line, one command at a time
-    def text(self):
-        lines = []
-        commands = self.cmds
-        try:
-            for command in commands:
-                if command[0] == "RST":
-                    lines.append(f"RST {command[1]} {command[2]}")
-                else:
-                    self.cmds = [command]
-                    lines.append(super().text().strip())
-        finally:
-            self.cmds = commands
-        return "\n".join(lines) + "\n"
-
-
 def old_coefficients():
     coef = lc.coefficients(TAPS, 11)
     coef[1] = 1500 - 400j
@@ -94,10 +49,7 @@ def old_coefficients():
 
 
 def base_script(chains=(CHAIN,)):
-    script = Script()
-    loop.setup_chains(script)
-    script.write(lc.REG_ALIGN_RATIO, lc.ALIGN_RATIO)
-    script.write(lc.REG_LOADING, lc.LOADING)
+    script = lc.base_script()
     for chain in chains:
         lc.prepare_chain(script, chain, TAPS, 0, old_coefficients())
     return script
@@ -119,7 +71,7 @@ def settle_and_dump(script, tag, chain=CHAIN):
     script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 4 * lc.CAPTURE_BEATS,
                 label=(tag, "no_swap"))
     script.at(script.cycle + SETTLE)
-    script.tagged_dump(tag, DUMP_BEATS, 1 << chain)
+    script.dump(DUMP_BEATS, 1 << chain, tag)
 
 
 def closing_state(script, tag, chain=CHAIN):
@@ -132,11 +84,6 @@ def closing_state(script, tag, chain=CHAIN):
 
 
 # Checks shared by the cases
-
-def memory_values(words):
-    return np.array([complex(lc.signed(words[2 * k], 32), lc.signed(words[2 * k + 1], 32))
-                     for k in range(am.COLUMNS)])
-
 
 def model_dac(chain, coef, cfr=True):
     beats, _ = loop.stimulus(chain)
@@ -165,14 +112,14 @@ def check_dac(check, name, window, chain, coef, other=None):
 
 def check_restored(check, name, group, coef, allowed=0):
     regs, words = group["regs"], group["words"]
-    current = memory_values(words[lc.MEM_CURRENT])
+    current = lc.coefficient_values(words[lc.MEM_CURRENT])
     check(f"{name}/current_kept", np.array_equal(current, coef),
           lc.first_difference(current, coef))
     status = regs["status"]
     check(f"{name}/idle", status & (loop.SEQ_BUSY | STEP_MASK) == 0, f"SEQ_STATUS {status:08x}")
     fails = regs["irq"] & lc.ENGINE_FAILS & ~allowed
     check(f"{name}/no_engine_failure", not fails, f"IRQ_STATUS {regs['irq']:08x}")
-    return memory_values(words[lc.MEM_PENDING])
+    return lc.coefficient_values(words[lc.MEM_PENDING])
 
 
 # Stop in every step
@@ -205,14 +152,15 @@ def check_stops(groups, check, windows, steps):
         group = groups[name]
         regs = group["regs"]
         stopping = regs["stopping"]
-        check(f"{name}/stop_in_step", stopping & STOP_PENDING and stopping & STEP_MASK == step,
+        check(f"{name}/stop_in_step",
+              stopping & lc.SEQ_STOP_PENDING and stopping & STEP_MASK == step,
               f"SEQ_STATUS {stopping:08x} after the stop request")
         pending = check_restored(check, name, group, coef)
         act = regs["act_status"]
         check(f"{name}/same_bank", act & 0x3 == before & 0x1, f"ACT_STATUS {act:x}, before {before:x}")
         # The spec names the outcome of a late stop but not its interrupt bit, so ROLLBACK is reported
         print(f"  info {name}: IRQ_STATUS {regs['irq']:08x}, ROLLBACK "
-              f"{'set' if regs['irq'] & ROLLBACK else 'clear'}")
+              f"{'set' if regs['irq'] & lc.ROLLBACK else 'clear'}")
         if step >= 5:
             check(f"{name}/solved", not np.array_equal(pending, coef),
                   "pending coefficients differ from the old ones")
@@ -253,7 +201,7 @@ def mask_mode_script():
     script.read(REG_SEQ_STATUS, label=("first", "after_mask"))
     wait_step(script, "first", 5)
     script.read(REG_SEQ_STATUS, label=("first", "solve"))
-    script.wait(sm.REG_IRQ_STATUS, ENGINE_EVENTS, 0, lc.ITER_TIMEOUT, not_equal=True,
+    script.wait(sm.REG_IRQ_STATUS, loop.IRQ_ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
                 label=("first", "event"))
     script.read(sm.REG_IRQ_STATUS, label=("first", "irq"))
 
@@ -264,7 +212,7 @@ def mask_mode_script():
     wait_step(script, "second", 2)
     script.write(REG_SEQ_CTRL, SECOND_MASK << 8)
     script.read(REG_SEQ_STATUS, label=("second", "after_mode"))
-    script.wait(sm.REG_IRQ_STATUS, ENGINE_EVENTS, 0, lc.ITER_TIMEOUT, not_equal=True,
+    script.wait(sm.REG_IRQ_STATUS, loop.IRQ_ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
                 label=("second", "event"))
     script.read(sm.REG_IRQ_STATUS, label=("second", "irq"))
     script.wait(REG_SEQ_STATUS, loop.SEQ_BUSY, 0, QUICK_IDLE, label=("second", "idle"))
@@ -348,19 +296,20 @@ def verify_script(kind):
         script.write(REG_VERIFY_MARGIN, ERROR_VERIFY_MARGIN)
     script.write(REG_DISCARD_LOWPWR, 0)
     start_single(script)
-    wait_step(script, "verify", STEP_GENERATE if kind == "discard_before" else STEP_COMMIT)
+    step = lc.SEQ_STEP_GENERATE if kind == "discard_before" else lc.SEQ_STEP_COMMIT
+    wait_step(script, "verify", step)
     if kind != "error":
         # Every later verify capture now falls below the power floor
-        script.write(REG_LOW_POWER, 0xFFFFFFFF)
+        script.write(lc.REG_LOW_POWER, 0xFFFFFFFF)
     else:
         # Without CFR the peaks reach deeper into compression, so the error rises
         script.write(sm.chain_addr(CHAIN, sm.REG_CFR_CTRL), (loop.CFR_WINDOW - 1) << 4)
     script.read(REG_SEQ_STATUS, label=("verify", "changed"))
     script.wait(REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.ITER_TIMEOUT, label=("verify", "idle"))
     script.read(REG_DISCARD_LOWPWR, label=("verify", "discards"))
-    script.read(REG_RETRY, label=("verify", "retry"))
+    script.read(lc.REG_RETRY, label=("verify", "retry"))
     closing_state(script, "verify")
-    script.write(REG_LOW_POWER, RESET_LOW_POWER)
+    script.write(lc.REG_LOW_POWER, lc.RST_LOW_POWER)
     script.write(sm.chain_addr(CHAIN, sm.REG_CFR_CTRL), ((loop.CFR_WINDOW - 1) << 4) | 3)
     settle_and_dump(script, "verify")
     return script
@@ -382,7 +331,7 @@ def check_verify(groups, check, windows, kind):
     regs = group["regs"]
     check_dac(check, "before", windows.get("before"), CHAIN, coef)
     changed = regs["changed"]
-    step = STEP_GENERATE if kind == "discard_before" else STEP_COMMIT
+    step = lc.SEQ_STEP_GENERATE if kind == "discard_before" else lc.SEQ_STEP_COMMIT
     check("verify/changed_in_step", changed & STEP_MASK == step, f"SEQ_STATUS {changed:08x}")
     irq = regs["irq"]
     before, act = groups["before"]["regs"]["act_status"], regs["act_status"]
@@ -391,10 +340,10 @@ def check_verify(groups, check, windows, kind):
         # Nothing was committed yet, and the spec names no interrupt bit for this end
         print(f"  info verify: IRQ_STATUS {irq:08x}")
     else:
-        check("verify/rollback_and_done", irq & ROLLBACK and irq & lc.ITER_DONE,
+        check("verify/rollback_and_done", irq & lc.ROLLBACK and irq & lc.ITER_DONE,
               f"IRQ_STATUS {irq:08x}")
     # A verify capture discarded on every try also marks the chain skipped
-    pending = check_restored(check, "verify", group, coef, 0 if kind == "error" else SKIPPED)
+    pending = check_restored(check, "verify", group, coef, 0 if kind == "error" else lc.SKIPPED)
     check("verify/pending_differs", not np.array_equal(pending, coef))
     if kind != "error":
         tries = RESET_RETRY & 0xF
@@ -436,7 +385,7 @@ def reset_script(step):
     for name, addr, _ in RESET_READS:
         script.read(addr, label=(tag, name))
     script.at(script.cycle + SETTLE)
-    script.tagged_dump(tag, DUMP_BEATS, 0xF)
+    script.dump(DUMP_BEATS, 0xF, tag)
     return script
 
 
@@ -481,83 +430,15 @@ for _step in RESET_STEPS:
         lambda g, c, w, step=_step: check_reset(g, c, w, step))
 
 
-# Build and run
-
-def write_case(name, script):
-    folder = os.path.join(BUILD, "cases", name)
-    os.makedirs(folder, exist_ok=True)
-    for chain in range(loop.CHAINS):
-        loop.write_stimulus(folder, chain, *loop.stimulus(chain))
-    with open(os.path.join(folder, "cmds.txt"), "w") as handle:
-        handle.write(script.text())
-    cycles = script.cycle + 2
-    with open(os.path.join(folder, "meta.txt"), "w") as handle:
-        handle.write(f"cycles {cycles}\nwatchdog {cycles + script.waits}\n")
-    return folder
-
-
-def simulate(binary, folder, name):
-    command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
-               "+verilator+quiet"] + lc.QUIET_RECEIVER
-    start = time.time()
-    try:
-        result = subprocess.run(command, cwd=loop.ROOT, capture_output=True, text=True,
-                                timeout=SIM_TIMEOUT)
-        log = result.stdout + result.stderr
-    except subprocess.TimeoutExpired:
-        log = f"FAIL {name} timeout after {SIM_TIMEOUT} s\n"
-    with open(os.path.join(folder, "sim.log"), "w") as handle:
-        handle.write(log)
-    verdict = next((line for line in log.splitlines() if line.startswith(("PASS", "FAIL"))),
-                   f"FAIL {name} no verdict")
-    return verdict, time.time() - start
-
-
 def run_case(binary, name):
     make_script, checker = CASES[name]
     script = make_script()
-    folder = write_case(name, script)
-    verdict, elapsed = simulate(binary, folder, name)
-    print(f"{name}: {verdict} ({elapsed:.0f} s)")
-    check = loop.Checks()
-    check("simulation", verdict.startswith("PASS"), verdict)
-    groups, complete = lc.collect(script, folder)
-    check("read_log", complete, "" if complete else "reads missing from the log")
-    windows = dict(zip(script.dump_tags, loop.read_dumps(folder)))
-    if verdict.startswith("PASS") and complete:
-        try:
-            checker(groups, check, windows)
-        except (KeyError, ValueError, OverflowError, np.linalg.LinAlgError) as error:
-            check("analysis", False, f"{type(error).__name__}: {error}")
-    return not check.failed
 
+    def analyse(groups, check, folder):
+        checker(groups, check, dict(zip(script.dump_tags, loop.read_dumps(folder))))
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", choices=sorted(CASES), action="append",
-                        help="run this case only, can be repeated")
-    parser.add_argument("--skip", choices=sorted(CASES), action="append", default=[],
-                        help="leave this case out, can be repeated")
-    args = parser.parse_args()
-
-    # The bench is the one of the adaptation cases, so both suites share its build
-    loop.BUILD = lc.BUILD
-    binary = loop.build()
-    names = [name for name in args.only or CASES if name not in args.skip]
-    if binary is None:
-        print(f"0 passed, {len(names)} failed")
-        return 1
-    passed = failed = 0
-    for name in names:
-        if run_case(binary, name):
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return lc.run_script(binary, name, script, analyse, timeout=SIM_TIMEOUT)
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(lc.main(__doc__, CASES, run_case))

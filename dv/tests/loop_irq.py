@@ -1,7 +1,5 @@
 #!/usr/bin/env python3
 """Closed-loop cases for the engine interrupt sources: status, enable, irq and write-one-to-clear."""
-import argparse
-import os
 import sys
 
 import numpy as np
@@ -182,8 +180,8 @@ def check_skip_align(groups, check, folder):
     # The adaptation model decides from the captured buffers whether alignment fails
     group = groups["align"]
     regs = group["regs"]
-    z = lc.decode_samples(lc.join_words(group["words"][H.SBD_MEM_Z], 3), 16, 32)
-    y = lc.decode_samples(lc.join_words(group["words"][H.SBD_MEM_Y], 3), 14, 28)
+    z = lc.z_samples(group["words"][H.SBD_MEM_Z])
+    y = lc.y_samples(group["words"][H.SBD_MEM_Y])
     fail = lc.am.peak_and_fraction(lc.am.xcorr(*lc.am.envelopes(z, y)), ALIGN_RATIO_MAX)[4]
     check("align/model_fails", fail, "" if fail else "the model aligns this capture")
     started(check, "align", regs)
@@ -246,11 +244,8 @@ def check_pivot(groups, check, folder):
     check_discards(check, "pivot", regs, {})
     check_idle(check, "pivot", regs)
     check("pivot/iter_cycles", regs["iter_cycles"] == 0, f"ITER_CYCLES {regs['iter_cycles']}")
-    words = group["words"][H.SBD_MEM_COEF]
-    want = [int(v) & 0xFFFFFFFF for pair in zip(*lc.am.parts(lc.coefficients(lc.RESET_TAPS, 31)))
-            for v in pair]
-    check("pivot/coefficients_kept", words == want,
-          f"{sum(g != w for g, w in zip(words, want))} of {len(want)} words differ")
+    lc.check_coefficients(check, "pivot/coefficients_kept", group["words"][H.SBD_MEM_COEF],
+                          lc.coefficients(lc.RESET_TAPS, 31))
 
 
 # Finished iteration rolled back by its verify capture
@@ -299,11 +294,8 @@ def check_rollback(groups, check, folder):
     check("rollback/bank", regs["act_status"] & (bank | H.SBD_ACT_STATUS_PENDING)
           == regs["before"] & bank, f"ACT_STATUS {regs['before']:x} before, "
           f"{regs['act_status']:x} after")
-    words = group["words"][H.SBD_MEM_COEF]
-    want = [int(v) & 0xFFFFFFFF for pair in zip(*lc.am.parts(lc.coefficients(lc.RESET_TAPS, 32)))
-            for v in pair]
-    check("rollback/coefficients_restored", words == want,
-          f"{sum(g != w for g, w in zip(words, want))} of {len(want)} words differ")
+    lc.check_coefficients(check, "rollback/coefficients_restored",
+                          group["words"][H.SBD_MEM_COEF], lc.coefficients(lc.RESET_TAPS, 32))
 
 
 CASES = {
@@ -313,62 +305,5 @@ CASES = {
 }
 
 
-# Build and run
-
-def write_case(name, script, stimulus):
-    folder = os.path.join(lc.BUILD, "cases", name)
-    os.makedirs(folder, exist_ok=True)
-    for chain in range(loop.CHAINS):
-        loop.write_stimulus(folder, chain, *stimulus(chain))
-    with open(os.path.join(folder, "cmds.txt"), "w") as handle:
-        handle.write(script.text())
-    cycles = script.cycle + 2
-    with open(os.path.join(folder, "meta.txt"), "w") as handle:
-        handle.write(f"cycles {cycles}\nwatchdog {cycles + script.waits}\n")
-    return folder
-
-
-def run_case(binary, name):
-    make_script, checker, stimulus = CASES[name]
-    script = make_script()
-    folder = write_case(name, script, stimulus)
-    verdict, elapsed = lc.simulate(binary, folder, name)
-    print(f"{name}: {verdict} ({elapsed:.0f} s)")
-    check = loop.Checks()
-    check("simulation", verdict.startswith("PASS"), verdict)
-    groups, complete = lc.collect(script, folder)
-    check("read_log", complete, "" if complete else "reads missing from the log")
-    if verdict.startswith("PASS") and complete:
-        try:
-            checker(groups, check, folder)
-        except (KeyError, ValueError, IndexError) as error:
-            check("analysis", False, f"{type(error).__name__}: {error}")
-    return not check.failed
-
-
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", choices=sorted(CASES), action="append",
-                        help="run this case only, can be repeated")
-    args = parser.parse_args()
-
-    loop.BUILD = lc.BUILD
-    binary = loop.build()
-    names_run = args.only or list(CASES)
-    if binary is None:
-        print(f"0 passed, {len(names_run)} failed")
-        return 1
-    passed = failed = 0
-    for name in names_run:
-        if run_case(binary, name):
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(lc.main(__doc__, CASES))

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Verify margin: spread of the verify error in a NumPy model of the loop, and rollback cases."""
 import argparse
+import functools
 import math
-import os
 import sys
 
 import numpy as np
@@ -229,8 +229,6 @@ def ratio_statistics(ratio):
 
 # Closed-loop rollback cases
 
-SEQ_STEP_VERIFY_AFTER = 9
-IRQ_ROLLBACK = 1 << 17
 DUMP_BEATS = 2048
 MODEL_CAPTURES = 400
 CASE_SEED = 21
@@ -254,7 +252,6 @@ class RollbackCase:
         self.model = LoopModel(chain, taps, shift, seed=CASE_SEED + chain)
         self.old = self.model.tables(coef, old_limit)
         self.new = self.model.tables(coef, new_limit)
-        self.folder = os.path.join(lc.BUILD, "cases", name)
         self.clamped = None
 
 
@@ -264,16 +261,8 @@ def prepare(script, case):
     if case.taps != lc.RESET_TAPS:
         script.write(sm.chain_addr(chain, sm.REG_ACT_TAPS), case.taps)
     script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), 1 | (case.shift << 4))
-    script.write(loop.REG_MEM_ADDR, (chain << 20) | (lc.MEM_CURRENT << 16))
-    cI, cQ = am.parts(case.coef)
-    for column in range(am.COLUMNS):
-        script.write(loop.REG_MEM_DATA, int(cI[column]))
-        script.write(loop.REG_MEM_DATA, int(cQ[column]))
-    gains, slopes, _ = case.old
-    loop.load_tables(script, chain, gains, slopes)
-    loop.commit(script, chain, 0)
-    script.wait(sm.chain_addr(chain, sm.REG_ACT_STATUS), 0x2, 0, 2000)
-    loop.load_tables(script, chain, gains, slopes)
+    lc.write_coefficients(script, chain, case.coef)
+    loop.load_both_banks(script, chain, *case.old[:2])
     script.write(sm.chain_addr(chain, sm.REG_ACT_CTRL), case.shift << 4)
 
 
@@ -295,7 +284,7 @@ def rollback_script(case):
     script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
 
     # New tables on the DAC while the verify after the commit runs
-    script.wait(loop.REG_SEQ_STATUS, 0xF, SEQ_STEP_VERIFY_AFTER, lc.ITER_TIMEOUT,
+    script.wait(loop.REG_SEQ_STATUS, 0xF, lc.SEQ_STEP_VERIFY_AFTER, lc.ITER_TIMEOUT,
                 label=(tag, "verify_after"))
     script.read(status, label=(tag, "status_new"))
     script.dump(DUMP_BEATS, 1 << chain)
@@ -358,7 +347,7 @@ def dac_check(window, case, tables):
                 f"the tolerance, largest difference {int(diff.max())}")
 
 
-def check_rollback_case(case, groups, check):
+def check_rollback_case(case, groups, check, folder):
     group = groups[case.name]
     regs = group["regs"]
     tag, chain = case.name, case.chain
@@ -383,15 +372,14 @@ def check_rollback_case(case, groups, check):
         check(f"{tag}/design_clamp", clamped == case.clamped, f"clamped tables {clamped}")
 
     irq = regs["irq"]
-    names = [n for k, n in enumerate(loop.IRQ_NAMES) if (irq >> (16 + k)) & 1]
-    check(f"{tag}/rolled_back", irq & lc.ITER_DONE and irq & IRQ_ROLLBACK
-          and not irq & lc.ENGINE_FAILS, " ".join(names))
+    check(f"{tag}/rolled_back", irq & lc.ITER_DONE and irq & lc.ROLLBACK
+          and not irq & lc.ENGINE_FAILS, loop.irq_names(irq))
     bank = regs["status_old"] & 1
     check(f"{tag}/banks", regs["status_old"] & 0xF == 0xC | bank
           and regs["status_new"] & 0x3 == 1 - bank and regs["status_end"] & 0x3 == bank,
           f"ACT_STATUS {regs['status_old']:x}, {regs['status_new']:x} in verify, "
           f"{regs['status_end']:x} at the end")
-    check(f"{tag}/dump_in_verify", regs["step_after_dump"] & 0xF == SEQ_STEP_VERIFY_AFTER,
+    check(f"{tag}/dump_in_verify", regs["step_after_dump"] & 0xF == lc.SEQ_STEP_VERIFY_AFTER,
           f"SEQ_STATUS {regs['step_after_dump']:08x} after the second window")
 
     # Coefficients: MU zero keeps them, and the rollback restores them
@@ -399,11 +387,11 @@ def check_rollback_case(case, groups, check):
     for name, memory, want in (("pending", lc.MEM_PENDING, pending),
                                ("current", lc.MEM_CURRENT, case.coef),
                                ("previous", lc.MEM_PREVIOUS, case.coef)):
-        got = read_coefficients(group["words"][memory])
+        got = lc.coefficient_values(group["words"][memory])
         check(f"{tag}/{name}", np.array_equal(got, want), lc.first_difference(got, want))
 
     # DAC output before, during and after, against the actuator model
-    windows = loop.read_dumps(case.folder)
+    windows = loop.read_dumps(folder)
     check(f"{tag}/dump_windows", len(windows) == 3 and all(w["complete"] for w in windows),
           f"{len(windows)} windows")
     if len(windows) == 3:
@@ -424,7 +412,7 @@ def check_rollback_case(case, groups, check):
     runs = lc.find_run(case.model.x, x)
     matched = max((run[1] for run in runs), default=0)
     check(f"{tag}/verify_capture_is_x", matched == VERIFY_BEATS, f"{matched} of {VERIFY_BEATS}")
-    y = lc.decode_samples(lc.join_words(group["words"][lc.MEM_Y], 3), 14, 28)
+    y = lc.y_samples(group["words"][lc.MEM_Y])
     x = complex_samples(x)
     signed = {name: lc.signed(regs[name], 32) for name in lc.ALIGN_REGS}
     h = np.array([signed[f"farrow{k}"] for k in range(4)], np.int64)
@@ -519,11 +507,6 @@ def refined_script(case):
     return script
 
 
-def read_coefficients(words):
-    return np.array([complex(lc.signed(words[2 * k], 32), lc.signed(words[2 * k + 1], 32))
-                     for k in range(am.COLUMNS)])
-
-
 def true_level(model, coef, rng):
     """Mean verify error of the tables of coef over many model captures."""
     gains, slopes, _ = model.tables(coef)
@@ -532,7 +515,7 @@ def true_level(model, coef, rng):
     return float(np.mean([verify_level(model, rng, alignment) for _ in range(LEVEL_CAPTURES)]))
 
 
-def check_refined_case(case, groups, check):
+def check_refined_case(case, groups, check, folder):
     """A rollback must reject tables that the model finds worse by more than the margin."""
     rng = np.random.default_rng(CASE_SEED)
     margin = am.RST_VERIFY_MARGIN / 2 ** 16
@@ -540,8 +523,8 @@ def check_refined_case(case, groups, check):
         tag = f"iteration{iteration}"
         group = groups[tag]
         irq = group["regs"]["irq"]
-        rolled = bool(irq & IRQ_ROLLBACK)
-        current, previous, pending = (read_coefficients(group["words"][memory]) for memory in
+        rolled = bool(irq & lc.ROLLBACK)
+        current, previous, pending = (lc.coefficient_values(group["words"][memory]) for memory in
                                       (lc.MEM_CURRENT, lc.MEM_PREVIOUS, lc.MEM_PENDING))
         old = true_level(case.model, previous, rng)
         new = true_level(case.model, pending, rng)
@@ -569,16 +552,8 @@ def run_case(binary, name):
     else:
         case = RefinedCase()
         script, checker = refined_script(case), check_refined_case
-    folder = lc.write_case(name, script)
-    verdict, elapsed = loop.simulate(binary, folder, name)
-    print(f"{name}: {verdict} ({elapsed:.0f} s)")
-    check = loop.Checks()
-    check("simulation", verdict.startswith("PASS"), verdict)
-    groups, complete = lc.collect(script, folder)
-    check("read_log", complete, "" if complete else "reads missing from the log")
-    if verdict.startswith("PASS") and complete:
-        checker(case, groups, check)
-    return not check.failed
+    # The receiver noise stays on, as in the loop model
+    return lc.run_script(binary, name, script, functools.partial(checker, case), plusargs=())
 
 
 def report_spread(captures):
@@ -611,9 +586,7 @@ def margin_rule(sigma):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", choices=sorted(CASES), action="append",
-                        help="run this case only, can be repeated")
+    parser = loop.case_arguments(argparse.ArgumentParser(description=__doc__), CASES)
     parser.add_argument("--spread", action="store_true",
                         help="measure the spread of the verify error in the model instead")
     parser.add_argument("--follow", action="store_true",
@@ -628,21 +601,7 @@ def main():
         report_follow(args.iterations)
         return 0
 
-    binary = loop.build()
-    names = args.only or list(CASES)
-    if binary is None:
-        print(f"0 passed, {len(names)} failed")
-        return 1
-    passed = failed = 0
-    for name in names:
-        if run_case(binary, name):
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return loop.run_cases(loop.chosen(args, CASES), run_case)
 
 
 if __name__ == "__main__":
