@@ -483,11 +483,11 @@ settings at random) and checks that every control output is 0 or 1 in each
 of the next 64 cycles. The top-level netlist must also hold every control
 output at 0 from the first clock edge in reset.
 
-The whole block has about four million cells, far too many for Icarus, so we
-check the units that drive the control outputs. A sub-module that does not
-drive one is kept out as a black box in synthesis and left as an empty shell
-in simulation, where its outputs float. A control output that still comes
-out known does not depend on it.
+One chain alone synthesizes to about 677,000 cells, far too many for Icarus,
+so we check the units that drive the control outputs. A sub-module that does
+not drive one is kept out as a black box in synthesis and left as an empty
+shell in simulation, where its outputs float. A control output that still
+comes out known does not depend on it.
 
 .. list-table::
    :header-rows: 1
