@@ -47,29 +47,36 @@ synth:
 	grep -q "^worst slack max" $(SYN_DIR)/sta.txt
 
 # Layout, one unit after the other. A unit is a top module and its parameter
-# overrides, and each stays below about 40,000 cells. The actuator lane, the
-# CFR search and the cancellation have no size parameters and synthesize to
-# 56,000 to 420,000 cells, so they are covered by their sub-units only.
+# overrides, and each stays below about 40,000 cells. Modules above that size
+# with no parameter that shrinks them (the actuator lane, CFR search and
+# cancellation, alignment, table generator, correlator operands, solver passes
+# and every container above them) are covered by their sub-units only.
 PNR_UNIT.cordic          = sbd_cordic
 PNR_UNIT.sequencer       = sbd_sequencer
 PNR_UNIT.solver_ctrl     = sbd_solver_ctrl
 PNR_UNIT.solver_mac      = sbd_solver_mac
 PNR_UNIT.corr_lane       = sbd_corr_lane
-PNR_UNIT.rsqrt           = sbd_rsqrt
 PNR_UNIT.engine_regs     = sbd_engine_regs
+PNR_UNIT.corr_readback   = sbd_corr_readback
+PNR_UNIT.solver_load     = sbd_solver_load
+PNR_UNIT.rsqrt           = sbd_rsqrt
+PNR_UNIT.solver_vec      = sbd_solver_vec
 PNR_UNIT.regs            = sbd_regs
 PNR_UNIT.corr_sums       = sbd_corr_sums
 PNR_UNIT.corr_tree       = sbd_corr_tree
-PNR_UNIT.corr_readback   = sbd_corr_readback
-PNR_UNIT.solver_load     = sbd_solver_load
-PNR_UNIT.solver_vec      = sbd_solver_vec
+PNR_UNIT.corr_schedule   = sbd_corr_schedule
+PNR_UNIT.stream          = sbd_stream
+PNR_UNIT.divider         = sbd_divider
+PNR_UNIT.sqrt_rom        = sbd_sqrt_rom
+PNR_UNIT.align_taps      = sbd_align_taps
+PNR_UNIT.reader          = sbd_reader
+PNR_UNIT.corr_basis      = sbd_corr_basis
 PNR_UNIT.solver_update   = sbd_solver_update
 PNR_UNIT.cfr_gen         = sbd_cfr_gen
 PNR_UNIT.coef_store      = sbd_coef_store
-PNR_UNIT.corr_schedule   = sbd_corr_schedule
-PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane rsqrt engine_regs regs \
-          corr_sums corr_tree corr_readback solver_load solver_vec solver_update cfr_gen \
-          coef_store corr_schedule
+PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_readback \
+          solver_load rsqrt solver_vec regs corr_sums corr_tree corr_schedule stream divider \
+          sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store
 PNR_UNITS      ?= $(PNR_ALL)
 PNR_DIR         = $(BUILD)/pnr
 
