@@ -77,6 +77,9 @@ PNR_UNIT.coef_store      = sbd_coef_store
 PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_readback \
           solver_load rsqrt solver_vec regs corr_sums corr_tree corr_schedule stream divider \
           sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store
+# Units with many ports per cell need a larger die to fit their pins
+PNR_UTIL.engine_regs     = 30
+PNR_UTIL.corr_readback   = 12
 PNR_UNITS      ?= $(PNR_ALL)
 PNR_DIR         = $(BUILD)/pnr
 
@@ -92,7 +95,8 @@ pnr-unit:
 	echo $(PNR_UNIT.$(UNIT)) > $(PNR_DIR)/$(UNIT)/unit.txt
 	rm -f $(PNR_DIR)/$(UNIT)/flow.status
 	$(MAKE) -C $(PNR_DIR)/$(UNIT) $(ORFS_ARGS) SBD_STAGE=layout SBD_TOP=$(word 1,$(PNR_UNIT.$(UNIT))) \
-	  SBD_PARAMS="$(wordlist 2,100,$(PNR_UNIT.$(UNIT)))" finish > $(PNR_DIR)/$(UNIT)/flow.txt 2>&1; \
+	  SBD_PARAMS="$(wordlist 2,100,$(PNR_UNIT.$(UNIT)))" $(if $(PNR_UTIL.$(UNIT)),CORE_UTILIZATION=$(PNR_UTIL.$(UNIT))) \
+	  finish > $(PNR_DIR)/$(UNIT)/flow.txt 2>&1; \
 	  echo $$? > $(PNR_DIR)/$(UNIT)/flow.status
 
 # Gate level, outside CI: the sequencer's routed netlist must leave reset
