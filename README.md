@@ -21,13 +21,16 @@ solves for new coefficients and commits new tables, one chain at a time.
 ## Status
 
 The transmit datapath of all four chains matches the NumPy reference model
-bit for bit on OFDM, random and directed stimulus. The adaptation engine
-(capture and alignment, correlation engine, solver with conjugate-gradient
-refinement, table generator, sequencer) closes the loop around the bench PA
-on all four chains: after four iterations from identity tables the ACLR is
--45.6 dBc or better in both adjacent channels of every chain. Its
-accumulators match the model bit for bit at the top level. The known issues
-below list what is missing or below target.
+bit for bit on OFDM, random and directed stimulus, including resets in every
+CFR and actuator state. The adaptation engine closes the loop around the
+bench PA on all four chains: after four iterations from identity tables the
+ACLR is -45.45 dBc or better in both adjacent channels of every chain. Its
+accumulators match the model bit for bit at the top level for every lane
+rotation. The corner cases of the requirements (a commit during a capture,
+peak overload, singular and TDD-off captures, clipped feedback, a delay of
+255.5 samples, stops, resets and verify failures in every step) each have a
+top-level case. This is not yet release 1.0: layout has been run on a few
+units only, and the known issues below list what is missing or below target.
 
 ## Features
 
@@ -43,8 +46,8 @@ below list what is missing or below target.
   accumulators in 16 MAC lanes, 18-bit block-floating-point Cholesky with
   exact-residual conjugate-gradient refinement, table generation with a gain
   clamp, commit at a named point, verify and rollback, round-robin sequencing.
-- APB4 register block with zero wait states, one interrupt, and a C header
-  (`include/sbd_regs.h`).
+- APB4 register block with zero wait states, one interrupt with nine kinds of
+  source, and a C header (`include/sbd_regs.h`).
 
 ## Layout
 
@@ -53,8 +56,8 @@ below list what is missing or below target.
 | `rtl/` | Verilog-2005 RTL, `sbd.f` (simulation build) and `sbd_asap7.f` (ASAP7 macro build) |
 | `include/` | C register header |
 | `doc/` | interface specification, design description, adaptation engine, testbench models, verification plan, design review |
-| `dv/` | testbenches, checkers, reference models, test cases, unit testbenches, mutant table |
-| `syn/` | OpenROAD flow configuration, SDC and timing script |
+| `dv/` | testbenches, checkers, reference models, test cases, unit testbenches, formal proofs, gate-level checks, mutant table |
+| `syn/` | OpenROAD flow configuration, SDC, timing script and layout summary |
 
 ## Use
 
@@ -64,44 +67,67 @@ below list what is missing or below target.
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Model checks, unit testbenches, top-level cases, closed-loop cases and the target measurements |
 | `make coverage` | Line, branch and cover-point coverage of the RTL over the same tests |
-| `make formal` | SymbiYosys proofs of the actuator bank selection and the CFR allocation |
+| `make formal` | SymbiYosys proofs (actuator bank selection, CFR allocation, sequencer bound and ownership) |
 | `make mutants` | Runs every row of the mutant table on a copy of the RTL |
-| `make synth SYN_TOP=sbd_chain` | ASAP7 synthesis of one chain and timing at both corners |
+| `make synth SYN_TOP=sbd_chain` | ASAP7 synthesis of one module (here one chain) and timing at both corners |
+| `make pnr` | Layout of the units listed in the Makefile, one after the other, and a summary of their reports |
+| `make gates`, `make gates-top` | Gate-level reset check from X, and one top-level case with a unit netlist |
 
 CI runs `.ci/run`, which installs the Python packages it needs and calls
 `make lint elab formal mutants coverage test`. The test target prints its
-closing count last.
+closing count last. Synthesis, layout and the gate-level checks need the
+OpenROAD flow and run outside CI.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Transmit datapath against the model | bit-exact | bit-exact, 22 top-level cases and 5 CFR cases | `make test` |
+| Transmit datapath against the model | bit-exact | bit-exact, 34 top-level cases | `make test` |
 | PAPR at 0.01 % CCDF after CFR, worst chain | 7.5 dB or less | 7.49 dB | `make test` (`cfr_target_figures`) |
-| CFR-added EVM, worst chain | 2.5 % rms or less | 2.52 % (chains 1.96 to 2.52 %) | `make test` (`cfr_target_figures`) |
-| Accumulators at the top level against the model | bit-exact | bit-exact, two lane rotations identical | `make test` (`adapt_checks`) |
-| One iteration for one chain | 250,000 cycles or less | 238,356 cycles | `make test` (`adapt_checks`) |
-| Refined solver error, condition number up to 1e6 | -60 dB or better | -93.1 dB at 1e6, -140 dB at 1e4 | `make test` (`unit_solver`) |
+| CFR-added EVM on the subcarriers, worst carrier | 2.5 % rms or less | 2.56 % (2.55 % over the whole band) | `make test` (`cfr_target_figures`) |
+| Accumulators at the top level against the model | bit-exact | bit-exact, all 16 lane rotations identical | `make test` (`adapt_checks`, `loop_control`) |
+| One iteration for one chain, 12 refinement steps | 250,000 cycles or less | 239,098 cycles | `make test` (`adapt_checks`) |
+| Refined solver error, condition number up to 1e6 | -60 dB or better | -93.1 dB at 1e6, -140.3 dB at 1e4 | `make test` (`unit_solver`) |
 | ACLR at the PA output without DPD | none | -30.4 to -30.8 dBc | `make test` (`loop_baseline`) |
-| RTL line and branch coverage | 90 % | 98.8 % lines, 97.8 % branches, 46 of 46 cover points | `make coverage` |
+| ACLR after four iterations, worst chain and side | -45 dBc or better | -45.45 dBc (all chains -45.45 to -47.59 dBc) | `make test` (`loop_adapt`) |
+| One iteration in the closed loop | 250,000 cycles or less | 239,168 cycles at most | `make test` (`loop_adapt`) |
+| RTL line and branch coverage | 90 % | 99.5 % lines, 98.8 % branches, 47 of 47 cover points | `make coverage` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
+| Formal proofs | every proof passes | 5 of 5 (depths in the verification plan) | `make formal` |
 | One chain, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +656 ps, 676,630 cells, 90,048 um2 with 28 macros | `make synth SYN_TOP=sbd_chain` |
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
-| ACLR after four iterations, worst chain and side | -45 dBc or better | -45.59 dBc (all chains -45.59 to -47.06 dBc) | `make test` (`loop_adapt`) |
-| One iteration in the closed loop | 250,000 cycles or less | 238,356 cycles (238,426 with a rollback) | `make test` (`loop_adapt`) |
+| Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +226 ps, hold +29 ps at the fast corner, 210,729 cells, 27,749 um2 | `make synth SYN_TOP=sbd_solver` |
+| Layout of four units at 327.68 MHz | routed, no DRC, no negative slack | every unit passes, table below | `make pnr` |
+| Gate-level reset from X | every control output known | top (with the registers), actuator and sequencer netlists pass | `make gates` |
+| Top-level case with a unit netlist | bit-exact | `dir_isolated_peak` with the synthesized CORDIC in all four chains | `make gates-top` |
+
+Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`,
+with the reset timed like the data pins. Slack is in ps, setup at the slow
+corner and hold at the fast corner.
+
+| Unit | Cells | Area (um2) | Unrouted nets | DRC | Setup WC | Hold BC |
+|---|---|---|---|---|---|---|
+| `cordic` | 17,252 | 2,129 | 0 | 0 | +1,064.7 | +24.8 |
+| `corr_lane` | 23,709 | 3,143 | 0 | 0 | +1,284.4 | +28.7 |
+| `solver_ctrl` | 4,409 | 558 | 0 | 0 | +1,114.4 | +21.2 |
+| `solver_mac` | 13,338 | 1,640 | 0 | 0 | +1,226.4 | +21.2 |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Rollbacks after convergence | Once the loop has converged, 7 of 16 iterations of the closed-loop case are rolled back, because the verify error over 2,048 samples varies by more than the 5 % margin. The tables in use stay good, but the later iterations gain nothing. |
-| Corner-case tests not written | Stop in every step, a singular or TDD-off capture, clipped feedback with retries and skip, a delay of 255.5 samples at the top level, a verify that keeps failing, and every lane rotation at the top level. |
-| Reset and interrupt tests at the top level | Reset is not yet asserted in every sequencer step, and not every interrupt source is raised by a top-level case. The register map is read through the C header's offsets (`dir_header_map`), but writes through the header are not. |
-| Full-block synthesis and layout | Only one chain has been synthesized and timed, before placement. The hold figure at the fast corner is before the flow's hold repair. No layout has been run. |
-| Formal depth of the CFR allocation | The allocation proof is bounded at 48 cycles, so it reaches only the first allocations of stage 1. The register and reader proofs are not written. |
-| CFR-added EVM 2.52 % on the worst chain | Target 2.5 %. A sweep of thresholds, stage gains, windows and pulse widths found no setting with PAPR at or below 7.5 dB and a worst-chain EVM below 2.5 %. |
-| Refinement step of 1,824 cycles | The plan allows about 1,400. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
-| Outputs gated by the reset input | `s_axis_tx_tready`, `m_dac_valid`, `m_dac_data`, `s_apb_pready` and `irq` are ANDed with `rst_n` so that they are quiet from the first reset cycle. This puts a combinational path from `rst_n` to those outputs. |
+| CFR-added EVM 2.56 % on the worst carrier | Target 2.5 %, judged on the demodulated subcarriers. Two attempts (a sweep of thresholds, gains, windows and pulse widths, then a least-squares pulse designed for the two carriers with separate stage gains) found no setting with PAPR at or below 7.5 dB and every carrier below 2.5 %. The only pulse that met it put the CFR's own adjacent-channel power at -44.7 dBc. `cfr_target_figures` is a known failure. |
+| Rollbacks after convergence | In `loop_adapt`, 7 of the 12 iterations after the first round are rolled back, even with the verify margin raised to 0.848 from the measured spread. The cause is the refinement, not the spread: it converges to the unloaded least-squares solution, which has very large components along the near-null directions of the Gram matrix, so coefficients reach the 18-bit limit and the new tables are 31 to 57 times worse in the model (`verify_refined_tables`). The rollbacks are therefore right, and the tables in use stay good, but the later iterations gain nothing. The check `kept_after_convergence` is reported as a known failing check inside `loop_adapt`. A fix (refining the loaded system, or limiting the update) changes the agreed refinement. |
+| Verify spread on a chain with index shift 1 | With unchanged tables, 1.8 % of verify pairs on that chain exceed the margin. Three standard deviations would need a margin of 1.40, and the register holds values below 1.0. |
+| Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
+| Full-block synthesis | Not finished. The flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. The chain and the solver have been timed on their own. A synthesis of the adaptation engine alone got past the memory check but did not finish within the session. |
+| Layout of the remaining units | Only the four units in the table have been laid out on the present RTL. The sequencer and the solver's load unit were also laid out and passed, but on RTL from before their last changes, so their figures are not recorded. `act_lane`, `cfr_search`, `cfr_cancel`, `tablegen`, the alignment, the correlator operands and the solver's pass and refine units are above 40,000 cells with no parameter to reduce them, and need to be split or laid out through their sub-units. The CORDIC was laid out with its default 1-bit side band, while the chain uses 5 bits. |
+| Formal depth | The CFR allocation checks against the datapath model are bounded at 52 cycles (one drop with every generator busy, stage 1 only). The allocation invariants of both stages hold unbounded. The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. |
+| Gate-level checks | They run synthesized netlists, zero delay, with the units that do not drive a control output left as empty shells. Only the sequencer has been checked after layout, and only the CORDIC netlist has run inside the top-level testbench. Verilator mishandles the ASAP7 flip-flop models, so that run uses the project's own flip-flop models. |
+| Unspecified outcomes | The interface specification does not yet give the outcome of a stop while the engine is idle, a `MEM_ADDR` past the end of a memory, a `COMMIT_BEAT` write while a commit is pending, or an APB setup phase in the last cycle of reset. A verify capture discarded on every try also raises `SKIPPED`, which the specification does not name. |
+| APB access in reset | The testbench treats an APB access during reset as an error, so a write made in reset is only checked to see `pready` low, not to have no effect. |
+| Outputs gated by the reset input | `s_axis_tx_tready`, `m_dac_valid`, `m_dac_data`, `s_apb_pready` and `irq` are ANDed with `rst_n`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 776 beats. |
-| Solver readback paths | The solver's vector and solution read ports are combinational (a 24-way select, a shift and a rounding add), which the full-block timing has yet to confirm. After a pivot failure the `x0` readback holds the previous solve. |
+| Solver readback paths | The solver's vector and solution read ports are combinational (a 24-way select, a shift and a rounding add), and they are the solver's worst path before placement (+226 ps with the port budgets). After a pivot failure `x0` reads zero, but the `dc` items hold partial data. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
+| CFR figures from the model output | `cfr_target_figures` measures the model's DAC output, which `cfr_target` shows equal to the RTL's DAC bus in every cycle of the same record. The RTL output itself is not dumped for the figures. |
