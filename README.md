@@ -97,6 +97,7 @@ OpenROAD flow and run outside CI.
 | One chain, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +656 ps, 676,630 cells, 90,048 um2 with 28 macros | `make synth SYN_TOP=sbd_chain` |
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +226 ps, hold +29 ps at the fast corner, 210,729 cells, 27,749 um2 | `make synth SYN_TOP=sbd_solver` |
+| Adaptation engine, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +144 ps, hold +4.5 ps at the fast corner, 1,201,956 cells, 174,355 um2 with 72 macros | `make synth SYN_TOP=sbd_engine` |
 | Layout of five units at 327.68 MHz | routed, no DRC, no negative slack | every unit passes, table below | `make pnr` |
 | Gate-level reset from X | every control output known | top (with the registers), actuator and sequencer netlists pass | `make gates` |
 | Top-level case with a unit netlist | bit-exact | `dir_isolated_peak` with the synthesized CORDIC in all four chains | `make gates-top` |
@@ -121,7 +122,7 @@ corner and hold at the fast corner.
 | Rollbacks after convergence | In `loop_adapt`, 7 of the 12 iterations after the first round are rolled back, even with the verify margin raised to 0.848 from the measured spread. The cause is the refinement, not the spread: it converges to the unloaded least-squares solution, which has very large components along the near-null directions of the Gram matrix, so coefficients reach the 18-bit limit and the new tables are 31 to 57 times worse in the model (`verify_refined_tables`). The rollbacks are therefore right, and the tables in use stay good, but the later iterations gain nothing. The check `kept_after_convergence` is reported as a known failing check inside `loop_adapt`. A fix (refining the loaded system, or limiting the update) changes the agreed refinement. |
 | Verify spread on a chain with index shift 1 | With unchanged tables, 1.8 % of verify pairs on that chain exceed the margin. Three standard deviations would need a margin of 1.40, and the register holds values below 1.0. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
-| Full-block synthesis | Not finished. The flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. The chain and the solver have been timed on their own. A synthesis of the adaptation engine alone got past the memory check but did not finish within the session. |
+| Full-block synthesis | Not finished. The flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
 | Layout of the remaining units | Only the five units in the table have been laid out on the present RTL. The sequencer and the solver's load unit were also laid out and passed, but on RTL from before their last changes, so their figures are not recorded. `act_lane`, `cfr_search`, `cfr_cancel`, `tablegen`, the alignment, the correlator operands and the solver's pass and refine units are above 40,000 cells with no parameter to reduce them, and need to be split or laid out through their sub-units. The CORDIC was laid out with its default 1-bit side band, while the chain uses 5 bits. |
 | Formal depth | The CFR allocation checks against the datapath model are bounded at 52 cycles (one drop with every generator busy, stage 1 only). The allocation invariants of both stages hold unbounded. The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. |
 | Gate-level checks | They run synthesized netlists, zero delay, with the units that do not drive a control output left as empty shells. Only the sequencer has been checked after layout, and only the CORDIC netlist has run inside the top-level testbench. Verilator mishandles the ASAP7 flip-flop models, so that run uses the project's own flip-flop models. |
