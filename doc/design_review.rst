@@ -76,8 +76,8 @@ the case names of ``make test``.
    * - The coefficient store was one 6,912-bit array, which the flow refuses.
      - Flow failure
      - One 1,728-bit array per chain.
-     - ``make elab``, and ``make synth SYN_TOP=sbd_engine``, whose memory
-       check passes with 2,304 bits as the largest inferred memory.
+     - ``make elab``, and ``make synth SYN_TOP=sbd_engine``, which
+       synthesizes with 2,304 bits as the largest inferred memory.
    * - The CFR main path was estimated at 45 beats but needs about 52.
      - Memory sizing
      - The stage latency is fixed at 68 cycles with 64-beat delay lines.
