@@ -98,7 +98,7 @@ OpenROAD flow and run outside CI.
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +226 ps, hold +29 ps at the fast corner, 210,729 cells, 27,749 um2 | `make synth SYN_TOP=sbd_solver` |
 | Adaptation engine, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +144 ps, hold +4.5 ps at the fast corner, 1,201,956 cells, 174,355 um2 with 72 macros | `make synth SYN_TOP=sbd_engine` |
-| Layout of five units at 327.68 MHz | routed, no DRC, no negative slack | every unit passes, table below | `make pnr` |
+| Layout of six units at 327.68 MHz | routed, no DRC, no negative slack | every unit passes, table below | `make pnr` |
 | Gate-level reset from X | every control output known | top (with the registers), actuator and sequencer netlists pass | `make gates` |
 | Top-level case with a unit netlist | bit-exact | `dir_isolated_peak` with the synthesized CORDIC in all four chains | `make gates-top` |
 
@@ -112,6 +112,7 @@ corner and hold at the fast corner.
 | `corr_lane` | 23,709 | 3,143 | 0 | 0 | +1,284.4 | +28.7 |
 | `solver_ctrl` | 4,409 | 558 | 0 | 0 | +1,114.4 | +21.2 |
 | `rsqrt` | 17,813 | 2,168 | 0 | 0 | +1,318.3 | +28.4 |
+| `sequencer` | 7,317 | 908 | 0 | 0 | +743.6 | +22.1 |
 | `solver_mac` | 13,338 | 1,640 | 0 | 0 | +1,226.4 | +21.2 |
 
 ## Known issues
@@ -123,7 +124,7 @@ corner and hold at the fast corner.
 | Verify spread on a chain with index shift 1 | With unchanged tables, 1.8 % of verify pairs on that chain exceed the margin. Three standard deviations would need a margin of 1.40, and the register holds values below 1.0. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
 | Full-block synthesis | Not finished. The flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
-| Layout of the remaining units | Only the five units in the table have been laid out on the present RTL. The sequencer and the solver's load unit were also laid out and passed, but on RTL from before their last changes, so their figures are not recorded. `act_lane`, `cfr_search`, `cfr_cancel`, `tablegen`, the alignment, the correlator operands and the solver's pass and refine units are above 40,000 cells with no parameter to reduce them, and need to be split or laid out through their sub-units. The CORDIC was laid out with its default 1-bit side band, while the chain uses 5 bits. |
+| Layout of the remaining units | Only the six units in the table have been laid out on the present RTL. The solver's load unit was also laid out and passed, but on RTL from before its last change, so its figure is not recorded. `act_lane`, `cfr_search`, `cfr_cancel`, `tablegen`, the alignment, the correlator operands and the solver's pass and refine units are above 40,000 cells with no parameter to reduce them, and need to be split or laid out through their sub-units. The CORDIC was laid out with its default 1-bit side band, while the chain uses 5 bits. |
 | Formal depth | The CFR allocation checks against the datapath model are bounded at 52 cycles (one drop with every generator busy, stage 1 only). The allocation invariants of both stages hold unbounded. The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. |
 | Gate-level checks | They run synthesized netlists, zero delay, with the units that do not drive a control output left as empty shells. Only the sequencer has been checked after layout, and only the CORDIC netlist has run inside the top-level testbench. Verilator mishandles the ASAP7 flip-flop models, so that run uses the project's own flip-flop models. |
 | Unspecified outcomes | The interface specification does not yet give the outcome of a stop while the engine is idle, a `MEM_ADDR` past the end of a memory, a `COMMIT_BEAT` write while a commit is pending, or an APB setup phase in the last cycle of reset. A verify capture discarded on every try also raises `SKIPPED`, which the specification does not name. |
