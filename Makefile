@@ -81,6 +81,8 @@ PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_rea
 PNR_UTIL.engine_regs     = 30
 PNR_UTIL.corr_readback   = 12
 PNR_UNITS      ?= $(PNR_ALL)
+# PNR_STEP=synth stops a unit after synthesis, to size it before layout
+PNR_STEP       ?= finish
 PNR_DIR         = $(BUILD)/pnr
 
 # A failing unit does not stop the others; its exit status goes to
@@ -96,7 +98,7 @@ pnr-unit:
 	rm -f $(PNR_DIR)/$(UNIT)/flow.status
 	$(MAKE) -C $(PNR_DIR)/$(UNIT) $(ORFS_ARGS) SBD_STAGE=layout SBD_TOP=$(word 1,$(PNR_UNIT.$(UNIT))) \
 	  SBD_PARAMS="$(wordlist 2,100,$(PNR_UNIT.$(UNIT)))" $(if $(PNR_UTIL.$(UNIT)),CORE_UTILIZATION=$(PNR_UTIL.$(UNIT))) \
-	  finish > $(PNR_DIR)/$(UNIT)/flow.txt 2>&1; \
+	  $(PNR_STEP) > $(PNR_DIR)/$(UNIT)/flow.txt 2>&1; \
 	  echo $$? > $(PNR_DIR)/$(UNIT)/flow.status
 
 include dv/gates/gates.mk
