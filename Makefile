@@ -51,7 +51,7 @@ synth:
 # with no parameter that shrinks them (the actuator lane, CFR search and
 # cancellation, alignment, table generator, correlator operands, solver passes
 # and every container above them) are covered by their sub-units only.
-PNR_UNIT.cordic          = sbd_cordic
+PNR_UNIT.cordic          = sbd_cordic USER_W 5
 PNR_UNIT.sequencer       = sbd_sequencer
 PNR_UNIT.solver_ctrl     = sbd_solver_ctrl
 PNR_UNIT.solver_mac      = sbd_solver_mac
