@@ -26,19 +26,30 @@ foreach port [concat $clock_ports $reset_ports] {
   set data_inputs [lsearch -inline -all -not -exact $data_inputs $port]
 }
 
-# Port budgets: 30 % of the cycle outside the block at most, 50 ps hold
-set_input_delay  -clock clk -max 900 $data_inputs
-set_input_delay  -clock clk -min 50  $data_inputs
-set_output_delay -clock clk -max 900 [all_outputs]
-set_output_delay -clock clk -min 50  [all_outputs]
+# Port budgets: 30 % of the cycle outside the block at most, 50 ps hold.
+# The flops of the neighbouring units sit on the same clock tree, so in
+# layout the port delays count from the clock as it reaches one of our own
+# flops, not from the clock root. Without that, every input that goes
+# straight to a flop misses hold by the whole insertion delay.
+set reference {}
+if {$sbd_stage eq "layout"} {
+  set clock_pins [all_registers -clock_pins]
+  if {[llength $clock_pins] > 0} {
+    set reference [list -reference_pin [lindex $clock_pins 0]]
+  }
+}
+set_input_delay  -clock clk -max 900 {*}$reference $data_inputs
+set_input_delay  -clock clk -min 50  {*}$reference $data_inputs
+set_output_delay -clock clk -max 900 {*}$reference [all_outputs]
+set_output_delay -clock clk -min 50  {*}$reference [all_outputs]
 
 # The reset fans out to every flop and is only buffered during placement,
 # so the netlist checks leave it untimed. In layout it gets the same budgets
 # as the data pins, which also times the reset gating of the output valids.
 if {[llength $reset_ports] > 0} {
   if {$sbd_stage eq "layout"} {
-    set_input_delay -clock clk -max 900 $reset_ports
-    set_input_delay -clock clk -min 50  $reset_ports
+    set_input_delay -clock clk -max 900 {*}$reference $reset_ports
+    set_input_delay -clock clk -min 50  {*}$reference $reset_ports
   } else {
     set_false_path -from $reset_ports
   }
