@@ -79,12 +79,13 @@ Addresses and data are hexadecimal, cycles and lengths decimal.
      - ``tb_loop``
      - log the DAC beat and the PA outputs of the chains in the mask for ``length`` cycles
 
-APB commands start at cycle 1 and are at least two cycles apart, and the
+APB commands start at cycle 0 and are at least two cycles apart, and the
 setup phase is driven in the cycle before the access. Commands run in file
 order. When a wait ends, every later command moves by the time it waited,
 so a reset or dump placed after a wait follows it. An access inside a reset
-is a mismatch, while an access whose setup phase falls in the first cycle
-after reset is allowed. For example, the lines
+is a mismatch. An access in the first cycle after a reset has its setup
+phase in the last reset cycle, and a command in cycle 0 does the same with
+the power-on reset. For example, the lines
 
 .. code-block:: text
 

@@ -383,8 +383,69 @@ bypassed stream is the input 148 cycles on.
 
 The stream cases run with ``python3 dv/tests/run.py --only NAME``, and the
 closed-loop ones with ``python3 dv/tests/loop_irq.py``,
-``python3 dv/tests/loop_reset.py`` and ``python3 dv/tests/loop_access.py``. The testbench cannot drive an APB
-transfer inside reset, so there only ``pready`` low is checked.
+``python3 dv/tests/loop_reset.py`` and ``python3 dv/tests/loop_access.py``. An
+access phase inside reset is a testbench error, so there only ``pready`` low is
+checked, while a setup phase in the last reset cycle is driven by
+``edge_setup_in_reset`` below.
+
+Interface edge rules
+--------------------
+
+``dv/tests/loop_outcomes.py`` checks five rules of the interface
+specification at the edges of the APB, engine access, commit and reset
+sections, in the closed-loop bench with the receiver noise off. Every
+expected value comes from the specification. Each case is its own suite of
+``run.py``, named ``loop_`` and the case name, so one can be listed as a
+known failure alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``edge_stop_idle``
+     - a stop written while the engine is idle is accepted, leaves
+       ``SEQ_STATUS`` at zero (stop pending included) and the engine status
+       bits clear, read 2 and 256 cycles later with the engine sources
+       enabled. The next start reaches correlate and ends in ``ITER_DONE``
+       with no failure bit, and the current coefficients are the pending
+       ones (or the old ones after a rollback)
+   * - ``edge_mem_end``
+     - after an iteration stopped in generate, the last word of each of the
+       seven memories is read and steps ``MEM_ADDR`` to the end. A read at
+       the end and at word indices 0x8001 and 0xFFFF answers ``pslverr``,
+       returns zero and leaves ``MEM_ADDR`` as written. Writes to the current
+       coefficients at 48, 49, 64, 96, 0x8001 and 0xFFFF are refused the same
+       way, and the coefficients of the chain and of the next chain read back
+       unchanged
+   * - ``edge_commit_beat_pending``
+     - two table sets in the two banks. ``COMMIT_BEAT`` written while a commit
+       is pending is accepted and reads back, the pending swap still takes
+       place exactly at its own point and lane, and a later ``COMMIT`` alone
+       swaps exactly at the new point without ``LATE_COMMIT``, both seen
+       sample by sample on ``m_dac_data`` against the actuator model of the
+       two sets
+   * - ``edge_setup_in_reset``
+     - a transfer whose setup phase is in the last reset cycle, after the
+       power-on reset and after six resets of 1 to 4 cycles: writes to
+       ``MU``, ``CFR_THR1``, ``IRQ_ENABLE``, ``TBL_SLOPE`` (which also steps
+       ``TBL_ADDR`` and marks bank 1 loaded) and ``COMMIT_BEAT`` read back,
+       and reads of ``ID`` and ``BEAT_COUNT`` (zero) answer with ``pready``
+       high
+   * - ``edge_verify_skip``
+     - the verify capture after the commit, and in a second iteration the one
+       before it, discarded for low power on all three tries: exactly
+       ``ITER_DONE``, ``ROLLBACK`` and ``SKIPPED``, the chain alone in
+       ``SEQ_STATUS[19:16]``, three low-power discards, the bank and the
+       coefficients as before, and ``ITER_CYCLES`` set by the first
+       iteration
+
+Each case was seen to fail with a fault put into a copy of its
+expectations (a stop pending bit after the idle stop, the pending swap
+moved to the new point, its lane one sample early, the second swap one
+beat late, ``SKIPPED`` not expected, two tries expected). On the present RTL
+``edge_mem_end`` and ``edge_setup_in_reset`` fail and are listed as known
+failures.
 
 Adaptation corner cases
 -----------------------
@@ -461,10 +522,9 @@ low-level capture. Its aligned samples stay below about 800 counts, so
 ``a2·a`` and ``ỹ·a2`` round to zero and every column of orders 2 and 3 is
 empty, while the envelopes still carry enough for the delay search.
 
-The specification does not say whether a verify capture that is discarded
-on every try also marks the chain skipped. The engine raises ``SKIPPED`` and
-sets the skip bit along with ``ROLLBACK``, and ``corner_verify_discard``
-accepts either.
+A verify capture that is discarded on every try also marks the chain
+skipped. ``corner_verify_discard`` accepts either, and ``edge_verify_skip``
+requires ``SKIPPED`` and the skip bit.
 
 Gate level
 ----------

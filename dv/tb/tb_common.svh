@@ -237,7 +237,7 @@
       if (count != 5) fail_now({"bad line in cmds.txt: ", line});
 
       if (command.kind inside {KIND_WRITE, KIND_READ, KIND_WAIT}) begin
-        if (command.cycle < last_bus + 2 || command.cycle < 1)
+        if (command.cycle < last_bus + 2 || command.cycle < 0)
           fail_now({"APB commands closer than 2 cycles: ", line});
         last_bus = command.cycle;
       end
@@ -399,7 +399,8 @@
     if (s_apb_pready !== 1'b0) mismatch(cycle, "pready high in reset");
   endtask
 
-  // Reset before cycle 0, with random transmit beats offered
+  // Reset before cycle 0, with random transmit beats offered. A command in
+  // cycle 0 has its setup phase in the last reset cycle.
   task automatic initial_reset();
     rst_n = 1'b0;
     for (int i = 0; i < INIT_RESET; i++) begin
@@ -407,7 +408,8 @@
       #DRIVE_SKEW;
       s_axis_tx_tvalid = CHAINS'($urandom);
       s_axis_tx_tdata  = {12{$urandom}};
-      drive_idle_apb();
+      if (i == INIT_RESET - 1 && next_access() == 0) drive_apb(commands[next_command], 1'b0);
+      else drive_idle_apb();
       @(negedge clk);
       check_reset_outputs(i - INIT_RESET);
     end

@@ -258,6 +258,16 @@ SUITES = {
     "loop_stop_decide": [sys.executable, "dv/tests/loop_control.py",
                          "--only", "control_stop_decide"],
     "loop_verify": [sys.executable, "dv/tests/loop_verify.py"],
+    "loop_edge_stop_idle": [sys.executable, "dv/tests/loop_outcomes.py", "--only",
+                            "edge_stop_idle"],
+    "loop_edge_mem_end": [sys.executable, "dv/tests/loop_outcomes.py", "--only",
+                          "edge_mem_end"],
+    "loop_edge_commit_beat_pending": [sys.executable, "dv/tests/loop_outcomes.py", "--only",
+                                      "edge_commit_beat_pending"],
+    "loop_edge_setup_in_reset": [sys.executable, "dv/tests/loop_outcomes.py", "--only",
+                                 "edge_setup_in_reset"],
+    "loop_edge_verify_skip": [sys.executable, "dv/tests/loop_outcomes.py", "--only",
+                              "edge_verify_skip"],
 }
 
 

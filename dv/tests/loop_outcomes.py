@@ -1,0 +1,422 @@
+#!/usr/bin/env python3
+"""Closed-loop cases for edge rules of the APB, engine access, commit and reset."""
+import sys
+
+import numpy as np
+
+import loop
+import loop_cases as lc
+import loop_irq as li
+import loop_reset as lr
+from cases_header import load_header
+
+sm = loop.sm
+H = load_header()
+MAX32 = 0xFFFFFFFF
+
+# Beats on m_dac_data carry the name of the cycle 11 earlier (148 - 137)
+NAME_TO_DAC = sm.DP_LAT - 137
+TRIES = H.SBD_RST_RETRY & H.SBD_RETRY_TRIES_MASK
+STATUS_IDLE_MASK = (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STOP | H.SBD_SEQ_STATUS_STEP_MASK
+                    | H.SBD_SEQ_STATUS_SKIP_MASK)
+
+
+def chain_reg(chain, name):
+    return H.SBD_CHAIN_REG(chain, getattr(H, "SBD_REG_" + name))
+
+
+def mem_addr(chain, memory, word=0):
+    return chain << H.SBD_MEM_ADDR_CHAIN_SHIFT | memory << H.SBD_MEM_ADDR_MEM_SHIFT | word
+
+
+def coefficient_words(seed):
+    return lc.coefficient_words(lc.coefficients(lc.RESET_TAPS, seed))
+
+
+def field(value, mask, shift=0):
+    return (value & mask) >> shift
+
+
+# Stop while idle
+
+STOP_CHAIN = 1
+STOP_SEED = 71
+IDLE_GAP = 256
+
+
+def stop_idle_script():
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, STOP_CHAIN, lc.coefficients(lc.RESET_TAPS, STOP_SEED))
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    script.read(H.SBD_REG_SEQ_STATUS, MAX32, 0)
+
+    # Accepted, and nothing moves, in the next cycles or later
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    script.read(H.SBD_REG_SEQ_STATUS, MAX32, 0)
+    script.read(H.SBD_REG_IRQ_STATUS, li.ENGINE, 0)
+    script.at(script.cycle + IDLE_GAP)
+    script.read(H.SBD_REG_SEQ_STATUS, MAX32, 0)
+    script.read(H.SBD_REG_IRQ_STATUS, li.ENGINE, 0)
+
+    # The next start runs a whole iteration
+    tag = "run"
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE
+                 | STOP_CHAIN << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    script.read(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STOP,
+                H.SBD_SEQ_STATUS_BUSY, label=(tag, "started"))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, H.SBD_STEP_CORRELATE,
+                lc.ITER_TIMEOUT, label=(tag, "correlate"))
+    script.read(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STOP, 0)
+    script.wait(H.SBD_REG_IRQ_STATUS, li.ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
+                label=(tag, "event"))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=(tag, "idle"))
+    for name, addr in (("irq", H.SBD_REG_IRQ_STATUS), ("status", H.SBD_REG_SEQ_STATUS),
+                       ("iter_cycles", H.SBD_REG_ITER_CYCLES)):
+        script.read(addr, label=(tag, name))
+    for memory in (H.SBD_MEM_COEF, H.SBD_MEM_PREV, H.SBD_MEM_PENDING):
+        lc.read_memory(script, STOP_CHAIN, memory, 2 * lc.am.COLUMNS, tag)
+    return script
+
+
+def check_stop_idle(groups, check, windows):
+    group = groups["run"]
+    regs = group["regs"]
+    bits = regs["irq"] & li.ENGINE
+    failures = H.SBD_IRQ_SKIPPED | H.SBD_IRQ_PIVOT_FAIL | H.SBD_IRQ_ALIGN_FAIL
+    check("run/iter_done", bits & H.SBD_IRQ_ITER_DONE and not bits & failures, li.names(bits))
+    check("run/idle", regs["status"] & STATUS_IDLE_MASK == 0, f"SEQ_STATUS {regs['status']:08x}")
+    check("run/iter_cycles", 0 < regs["iter_cycles"] <= lc.ITER_BUDGET,
+          f"ITER_CYCLES {regs['iter_cycles']}")
+
+    # Kept or rolled back, the current coefficients are one of the two sets
+    words = group["words"]
+    old = coefficient_words(STOP_SEED)
+    if bits & H.SBD_IRQ_ROLLBACK:
+        check("run/restored", words[H.SBD_MEM_COEF] == old, "rolled back")
+    else:
+        check("run/kept", words[H.SBD_MEM_COEF] == words[H.SBD_MEM_PENDING], "kept")
+        changed = words[H.SBD_MEM_PENDING] != old
+        check("run/updated", changed, "" if changed else "pending coefficients equal the old set")
+
+
+# Memory ends
+
+MEM_CHAIN = 1
+NEXT_CHAIN = 2
+MEM_SEEDS = {MEM_CHAIN: 72, NEXT_CHAIN: 73}
+MEM_WORDS = {H.SBD_MEM_Z: 3 * lc.CAPTURE_BEATS, H.SBD_MEM_Y: 3 * lc.CAPTURE_BEATS,
+             H.SBD_MEM_ACC: 6 * lc.ACC_ITEMS, H.SBD_MEM_COEF: 2 * lc.am.COLUMNS,
+             H.SBD_MEM_PREV: 2 * lc.am.COLUMNS, H.SBD_MEM_PENDING: 2 * lc.am.COLUMNS,
+             H.SBD_MEM_SOLUTION: 2 * lc.SOLUTION_ITEMS}
+# Each has a low word below 2^15 so that a truncated index lands inside the memory
+LARGE_WORDS = (0x8001, 0xFFFF)
+LAST_COEF = 0x00012345
+MARKER = 0x0BAD0000
+
+
+def refused_access(script, chain, memory, word, write=False, marker=0):
+    script.write(H.SBD_REG_MEM_ADDR, mem_addr(chain, memory, word))
+    if write:
+        script.write(H.SBD_REG_MEM_DATA, marker, err=True)
+    else:
+        script.read(H.SBD_REG_MEM_DATA, MAX32, 0, err=True)
+    script.read(H.SBD_REG_MEM_ADDR, MAX32, mem_addr(chain, memory, word))
+
+
+def mem_end_script():
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, MEM_CHAIN, lc.coefficients(lc.RESET_TAPS, MEM_SEEDS[MEM_CHAIN]))
+    lc.write_coefficients(script, NEXT_CHAIN, lc.coefficients(lc.RESET_TAPS,
+                                                            MEM_SEEDS[NEXT_CHAIN]))
+
+    # An iteration stopped in generate leaves every memory filled
+    lc.run_iteration(script, "iteration", MEM_CHAIN, refine=0)
+
+    # Last word taken and stepped past, then the end and large indices refused
+    for memory, words in MEM_WORDS.items():
+        script.write(H.SBD_REG_MEM_ADDR, mem_addr(MEM_CHAIN, memory, words - 1))
+        if memory == H.SBD_MEM_COEF:
+            script.read(H.SBD_REG_MEM_DATA, MAX32, coefficient_words(MEM_SEEDS[MEM_CHAIN])[-1])
+        else:
+            script.read(H.SBD_REG_MEM_DATA, label=("ends", memory, words - 1))
+        script.read(H.SBD_REG_MEM_ADDR, MAX32, mem_addr(MEM_CHAIN, memory, words))
+        script.read(H.SBD_REG_MEM_DATA, MAX32, 0, err=True)
+        script.read(H.SBD_REG_MEM_ADDR, MAX32, mem_addr(MEM_CHAIN, memory, words))
+        for word in LARGE_WORDS:
+            refused_access(script, MEM_CHAIN, memory, word)
+
+    # Writes of the current coefficients: the last word is taken, past it nothing changes
+    words = MEM_WORDS[H.SBD_MEM_COEF]
+    script.write(H.SBD_REG_MEM_ADDR, mem_addr(MEM_CHAIN, H.SBD_MEM_COEF, words - 1))
+    script.write(H.SBD_REG_MEM_DATA, LAST_COEF)
+    script.read(H.SBD_REG_MEM_ADDR, MAX32, mem_addr(MEM_CHAIN, H.SBD_MEM_COEF, words))
+    script.write(H.SBD_REG_MEM_DATA, MARKER, err=True)
+    script.read(H.SBD_REG_MEM_ADDR, MAX32, mem_addr(MEM_CHAIN, H.SBD_MEM_COEF, words))
+    for index, word in enumerate((words + 1, 64, 2 * words) + LARGE_WORDS):
+        refused_access(script, MEM_CHAIN, H.SBD_MEM_COEF, word, write=True,
+                       marker=MARKER + index + 1)
+    refused_access(script, MEM_CHAIN, H.SBD_MEM_COEF, words)
+
+    # Both chains read back whole, the last word of the first one rewritten
+    for chain, seed in MEM_SEEDS.items():
+        expected = coefficient_words(seed)
+        if chain == MEM_CHAIN:
+            expected[-1] = LAST_COEF
+        script.write(H.SBD_REG_MEM_ADDR, mem_addr(chain, H.SBD_MEM_COEF))
+        for value in expected:
+            script.read(H.SBD_REG_MEM_DATA, MAX32, value)
+    script.read(H.SBD_REG_SEQ_STATUS, label=("ends", "status"))
+    return script
+
+
+def check_mem_end(groups, check, windows):
+    # Every value and pslverr above is compared by the bench as it is read
+    regs = groups["iteration"]["regs"]
+    reached = regs["generate"]
+    check("iteration/generate", reached & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_GENERATE,
+          f"SEQ_STATUS {reached:08x}")
+    bits = regs["irq"] & li.ENGINE & ~H.SBD_IRQ_ROLLBACK
+    check("iteration/no_failure", bits == 0, li.names(bits))
+    status = groups["ends"]["regs"]["status"]
+    check("ends/idle", status & H.SBD_SEQ_STATUS_BUSY == 0, f"SEQ_STATUS {status:08x}")
+
+
+# COMMIT_BEAT written while a commit is pending
+
+SWAP_CHAIN = 1
+SWAP_SEEDS = (74, 75)
+FIRST_LANE = 2
+SECOND_LANE = 1
+FIRST_LEAD = 120
+SECOND_AFTER_FIRST = 220
+HALF_WINDOW = 24
+SWAP_SETTLE = 16
+ACT_LOADED = H.SBD_ACT_STATUS_LOADED0 | H.SBD_ACT_STATUS_LOADED1
+
+
+def swap_tables(index):
+    coef = lc.coefficients(lc.RESET_TAPS, SWAP_SEEDS[index])
+    if index:
+        coef[0] = 13500 - 900j
+    return lc.chain_tables(coef, lc.RESET_TAPS, 0)
+
+
+def swap_dump(script, tag, point):
+    script.at(point + NAME_TO_DAC - HALF_WINDOW)
+    script.dump(2 * HALF_WINDOW, 1 << SWAP_CHAIN, tag)
+
+
+def commit_beat_script():
+    """No wait runs before the swaps, so script cycles are beat counts and names."""
+    script = loop.Script()
+    status = chain_reg(SWAP_CHAIN, "ACT_STATUS")
+    script.read(H.SBD_REG_ID, MAX32, H.SBD_BLOCK_ID)
+
+    # First set active in bank 1 through a late commit, second set in bank 0, bypass off
+    loop.load_tables(script, SWAP_CHAIN, *swap_tables(0))
+    script.write(chain_reg(SWAP_CHAIN, "COMMIT_BEAT"), 0)
+    script.write(chain_reg(SWAP_CHAIN, "COMMIT"), 0)
+    script.at(script.cycle + SWAP_SETTLE)
+    loop.load_tables(script, SWAP_CHAIN, *swap_tables(1))
+    script.read(status, 0xF, H.SBD_ACT_STATUS_BANK | ACT_LOADED)
+    script.write(chain_reg(SWAP_CHAIN, "ACT_CTRL"), 0)
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+
+    # Commit at the first point, then the second point written while it is pending
+    script.read(H.SBD_REG_BEAT_COUNT, MAX32, script.cycle - 1)
+    first = script.cycle + 2 + FIRST_LEAD
+    second = first + SECOND_AFTER_FIRST
+    script.write(chain_reg(SWAP_CHAIN, "COMMIT_BEAT"), first)
+    script.write(chain_reg(SWAP_CHAIN, "COMMIT"), FIRST_LANE)
+    script.read(status, 0xF, H.SBD_ACT_STATUS_BANK | H.SBD_ACT_STATUS_PENDING | ACT_LOADED)
+    script.write(chain_reg(SWAP_CHAIN, "COMMIT_BEAT"), second)
+    script.read(chain_reg(SWAP_CHAIN, "COMMIT_BEAT"), MAX32, second)
+    script.read(status, 0xF, H.SBD_ACT_STATUS_BANK | H.SBD_ACT_STATUS_PENDING | ACT_LOADED)
+    swap_dump(script, "first", first)
+    script.read(status, 0xF, ACT_LOADED)
+    script.read(H.SBD_REG_IRQ_STATUS, H.SBD_IRQ_LATE_COMMIT(SWAP_CHAIN), 0)
+
+    # A COMMIT alone now takes the second point
+    if script.cycle + 1 >= second - 2 * HALF_WINDOW:
+        raise ValueError("second point too close to its COMMIT write")
+    script.write(chain_reg(SWAP_CHAIN, "COMMIT"), SECOND_LANE)
+    script.read(status, 0xF, H.SBD_ACT_STATUS_PENDING | ACT_LOADED)
+    swap_dump(script, "second", second)
+    script.read(status, 0xF, H.SBD_ACT_STATUS_BANK | ACT_LOADED)
+    script.read(H.SBD_REG_IRQ_STATUS, H.SBD_IRQ_LATE_COMMIT(SWAP_CHAIN), 0)
+    script.points = {"first": (first, FIRST_LANE, 0, 1), "second": (second, SECOND_LANE, 1, 0)}
+    return script
+
+
+def check_swap(check, tag, window, point, lane, outputs):
+    """DAC samples of the window against the old tables before the point and the new ones after."""
+    if window is None or not window["complete"]:
+        check(f"{tag}/dump", False, "dump window missing")
+        return
+    valid, dac, _ = window["chains"][SWAP_CHAIN]
+    cycles = window["start"] + np.arange(len(dac))
+    index = (cycles - sm.DP_LAT) % loop.PERIOD
+    old, new = (output[index].reshape(-1, 2) for output in outputs)
+    got = dac.reshape(-1, 2)
+    names = np.repeat(cycles - NAME_TO_DAC, 3)
+    lanes = np.tile(np.arange(3), len(cycles))
+    later = (names > point) | ((names == point) & (lanes >= lane))
+    want = np.where(later[:, None], new, old)
+
+    # The two sets must differ next to the point, or a swap one sample off goes unseen
+    differ = np.any(old != new, axis=1)
+    at = int(np.argmax(later))
+    check(f"{tag}/tables_differ", later.any() and at > 0 and differ[at - 1] and differ[at],
+          f"{int(differ.sum())} of {len(differ)} samples differ between the sets")
+
+    wrong = np.any(got != want, axis=1)
+    seen = np.nonzero(differ & np.all(got == new, axis=1))[0]
+    swapped = f"name {names[seen[0]]} lane {lanes[seen[0]]}" if len(seen) else "no sample"
+    check(f"{tag}/swap_point", valid.all() and not wrong.any(),
+          f"{int(wrong.sum())} samples differ, point name {point} lane {lane}, "
+          f"first new-bank sample at {swapped} of the window from name {names[0]}")
+
+
+def check_commit_beat(script):
+    beats, _ = loop.stimulus(SWAP_CHAIN)
+    outputs = [lc.periodic_actuator(beats, *swap_tables(index)) for index in (0, 1)]
+
+    def analyse(groups, check, windows):
+        for tag, (point, lane, old, new) in script.points.items():
+            check_swap(check, tag, windows.get(tag), point, lane, (outputs[old], outputs[new]))
+    return analyse
+
+
+# APB setup phase in the last reset cycle
+
+# A transfer in the first cycle after each reset, the power-on reset first
+SETUP_TRANSFERS = (
+    (3, "W", H.SBD_REG_MU, 0x1234),
+    (3, "W", chain_reg(2, "CFR_THR1"), 0x1357),
+    (1, "W", H.SBD_REG_IRQ_ENABLE, 0x000F0F00),
+    (2, "W", H.SBD_REG_TBL_SLOPE, 0x00400FC0),
+    (4, "W", chain_reg(3, "COMMIT_BEAT"), 0xCAFE0042),
+    (2, "R", H.SBD_REG_ID, H.SBD_BLOCK_ID),
+    (2, "R", H.SBD_REG_BEAT_COUNT, 0),
+)
+RESET_GAP = 40
+
+
+def setup_reset_script():
+    script = loop.Script()
+    script.cycle = 0
+    for index, (length, kind, addr, value) in enumerate(SETUP_TRANSFERS):
+        if index:
+            script.at(script.cycle + RESET_GAP)
+            script.reset(length)
+            # Script.reset leaves the cursor one cycle after the first cycle out of reset
+            script.cycle -= 1
+        if kind == "R":
+            script.read(addr, MAX32, value)
+            continue
+        script.write(addr, value)
+        if addr == H.SBD_REG_TBL_SLOPE:
+            # The entry goes to the shadow bank of chain 0, which is then loaded
+            script.read(H.SBD_REG_TBL_ADDR, MAX32, 1)
+            script.read(chain_reg(0, "ACT_STATUS"), MAX32, H.SBD_ACT_STATUS_LOADED1)
+        script.read(addr, MAX32, value)
+    script.read(H.SBD_REG_BEAT_COUNT, label=("end", "beat_count"))
+    return script
+
+
+def check_setup_reset(groups, check, windows):
+    # The reads above are compared by the bench. The last one has its setup
+    # phase in the second cycle after the last reset.
+    count = groups["end"]["regs"]["beat_count"]
+    check("end/beat_count", count == 1, f"BEAT_COUNT {count}")
+
+
+# Verify capture discarded on every try
+
+VERIFY_PARTS = (("after", 3, H.SBD_STEP_COMMIT, 76), ("before", 2, H.SBD_STEP_GENERATE, 77))
+
+
+def verify_skip_script():
+    script = loop.Script()
+    lr.configure(script)
+    for _, chain, _, seed in VERIFY_PARTS:
+        lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, seed))
+    script.write(H.SBD_REG_COMMIT_LEAD, H.SBD_COMMIT_LEAD_MAX)
+
+    # The power floor rises in the step before the verify capture
+    for tag, chain, step, _ in VERIFY_PARTS:
+        script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, "before"))
+        for addr in li.DISCARDS.values():
+            script.write(addr, 0)
+        script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+        script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+        script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE
+                     | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+        script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+        script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, step, lc.ITER_TIMEOUT,
+                    label=(tag, "step"))
+        script.write(H.SBD_REG_LOW_POWER, MAX32)
+        script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "raised_in"))
+        li.finish(script, tag, chain)
+        script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+        script.write(H.SBD_REG_LOW_POWER, H.SBD_RST_LOW_POWER)
+        lc.read_memory(script, chain, H.SBD_MEM_COEF, 2 * lc.am.COLUMNS, tag)
+    return script
+
+
+def check_verify_skip(groups, check, windows):
+    raised = H.SBD_IRQ_ITER_DONE | H.SBD_IRQ_ROLLBACK | H.SBD_IRQ_SKIPPED
+    for tag, chain, step, seed in VERIFY_PARTS:
+        group = groups[tag]
+        regs = group["regs"]
+        check(f"{tag}/raised_in_step", regs["raised_in"] & H.SBD_SEQ_STATUS_STEP_MASK == step,
+              f"SEQ_STATUS {regs['raised_in']:08x}")
+        bits = regs["irq"] & li.ENGINE
+        check(f"{tag}/irq_bits", bits == raised, f"got {li.names(bits)}, want {li.names(raised)}")
+        status = regs["status"]
+        skipped = field(status, H.SBD_SEQ_STATUS_SKIP_MASK, H.SBD_SEQ_STATUS_SKIP_SHIFT)
+        check(f"{tag}/skip_field", skipped == 1 << chain,
+              f"SEQ_STATUS {status:08x}, want chain {chain} skipped")
+        check(f"{tag}/idle", status & (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STOP
+                                       | H.SBD_SEQ_STATUS_STEP_MASK) == 0,
+              f"SEQ_STATUS {status:08x}")
+        li.check_discards(check, tag, regs, {"lowpwr": TRIES})
+        bank = H.SBD_ACT_STATUS_BANK
+        check(f"{tag}/bank", regs["act_status"] & (bank | H.SBD_ACT_STATUS_PENDING)
+              == regs["before"] & bank,
+              f"ACT_STATUS {regs['before']:x} before, {regs['act_status']:x} after")
+        lc.check_coefficients(check, f"{tag}/coefficients", group["words"][H.SBD_MEM_COEF],
+                              lc.coefficients(lc.RESET_TAPS, seed))
+    # The first iteration after reset finishes, so ITER_CYCLES leaves zero
+    cycles = groups["after"]["regs"]["iter_cycles"]
+    check("after/iter_cycles", 0 < cycles <= lc.ITER_BUDGET, f"ITER_CYCLES {cycles}")
+    print(f"  info before/iter_cycles {groups['before']['regs']['iter_cycles']}")
+
+
+CASES = {
+    "edge_stop_idle": (stop_idle_script, lambda script: check_stop_idle),
+    "edge_mem_end": (mem_end_script, lambda script: check_mem_end),
+    "edge_commit_beat_pending": (commit_beat_script, check_commit_beat),
+    "edge_setup_in_reset": (setup_reset_script, lambda script: check_setup_reset),
+    "edge_verify_skip": (verify_skip_script, lambda script: check_verify_skip),
+}
+
+
+def run_case(binary, name):
+    make_script, make_checker = CASES[name]
+    script = make_script()
+    checker = make_checker(script)
+
+    def analyse(groups, check, folder):
+        checker(groups, check, dict(zip(script.dump_tags, loop.read_dumps(folder))))
+
+    return lc.run_script(binary, name, script, analyse)
+
+
+if __name__ == "__main__":
+    sys.exit(lc.main(__doc__, CASES, run_case))
