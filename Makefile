@@ -74,9 +74,14 @@ PNR_UNIT.corr_basis      = sbd_corr_basis
 PNR_UNIT.solver_update   = sbd_solver_update
 PNR_UNIT.cfr_gen         = sbd_cfr_gen
 PNR_UNIT.coef_store      = sbd_coef_store
+PNR_UNIT.act_lane        = sbd_act_lane TABLES 2 TAPS 2
+PNR_UNIT.tablegen_terms  = sbd_tablegen_terms
+PNR_UNIT.tablegen_norm   = sbd_tablegen_norm
+PNR_UNIT.tablegen_clamp  = sbd_tablegen_clamp
 PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_readback \
           solver_load rsqrt solver_vec regs corr_sums corr_tree corr_schedule stream divider \
-          sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store
+          sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store act_lane \
+          tablegen_terms tablegen_norm tablegen_clamp
 # Units with many ports per cell need a larger die to fit their pins
 PNR_UTIL.engine_regs     = 30
 PNR_UTIL.corr_readback   = 12

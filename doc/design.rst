@@ -291,6 +291,11 @@ shared CORDIC), ``sbd_cfr_cancel`` (both stages, the delay lines and the pulse
 RAM) and ``sbd_actuator``. ``sbd_regs`` holds the APB slave, the registers and
 counters, and ``sbd_dpd`` is the top. Signals below are per chain.
 
+The actuator holds one ``sbd_act_lane`` per lane. The lane parameters
+``TABLES`` and ``TAPS`` default to the eight tables and four memory taps of
+the chain. Smaller values (an even number of tables, two taps) give a smaller
+lane that is only built to be laid out on its own.
+
 Search to cancellation
 ~~~~~~~~~~~~~~~~~~~~~~
 

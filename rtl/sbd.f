@@ -44,6 +44,9 @@ rtl/sbd_solver_pass.v
 rtl/sbd_solver_refine.v
 rtl/sbd_solver.v
 rtl/sbd_sqrt_rom.v
+rtl/sbd_tablegen_terms.v
+rtl/sbd_tablegen_norm.v
+rtl/sbd_tablegen_clamp.v
 rtl/sbd_tablegen.v
 rtl/sbd_coef_store.v
 rtl/sbd_verify_compare.v

@@ -1,31 +1,39 @@
-// One actuator lane: the sample index, eight interpolated table gains, the tap
-// sums and the four complex memory-tap products of one output sample.
+// One actuator lane: the sample index, the interpolated gain of every table,
+// the tap sums and the complex memory-tap products of one output sample.
 // The lane sees its own sample in cycle n and hands its index to the actuator,
 // which returns the index and sample windows across lanes and beats. The
 // output is combinational in cycle n+10, and the actuator registers it.
+// Fewer tables (an even number up to eight) or taps (two) than the chain's
+// eight and four are only built for layout units.
 `include "sbd_defs.vh"
 
-module sbd_act_lane (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
-    input  wire [              `SBD_CSAMPLE_W-1:0] sample,
-    input  wire [                `SBD_SHIFT_W-1:0] shift,
-    output wire [             2*`SBD_SAMPLE_W-1:0] power,
-    output wire [    `SBD_INDEX_W+`SBD_FRAC_W-1:0] index,
-    input  wire [4*(`SBD_INDEX_W+`SBD_FRAC_W)-1:0] index_window,
-    input  wire                                    bank,
-    input  wire [               `SBD_TABLES*4-1:0] taps,
-    input  wire [                 `SBD_TABLES-1:0] tbl_wr_en,
-    input  wire [           `SBD_TABLE_ADDR_W-1:0] tbl_wr_addr,
-    input  wire [           `SBD_TABLE_WORD_W-1:0] tbl_wr_data,
-    input  wire [            4*`SBD_CSAMPLE_W-1:0] sample_window,
-    output wire [              `SBD_CSAMPLE_W-1:0] result,
-    output wire                                    result_sat
+module sbd_act_lane #(
+    parameter TABLES = `SBD_TABLES,
+    parameter TAPS   = 4
+) (
+    input  wire                                       clk,
+    input  wire                                       rst_n,
+    input  wire [                 `SBD_CSAMPLE_W-1:0] sample,
+    input  wire [                   `SBD_SHIFT_W-1:0] shift,
+    output wire [                2*`SBD_SAMPLE_W-1:0] power,
+    output wire [       `SBD_INDEX_W+`SBD_FRAC_W-1:0] index,
+    input  wire [TAPS*(`SBD_INDEX_W+`SBD_FRAC_W)-1:0] index_window,
+    input  wire                                       bank,
+    // A lane with fewer taps reads only the low bits of each tap
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                       TABLES*4-1:0] taps,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                         TABLES-1:0] tbl_wr_en,
+    input  wire [              `SBD_TABLE_ADDR_W-1:0] tbl_wr_addr,
+    input  wire [              `SBD_TABLE_WORD_W-1:0] tbl_wr_data,
+    input  wire [            TAPS*`SBD_CSAMPLE_W-1:0] sample_window,
+    output wire [                 `SBD_CSAMPLE_W-1:0] result,
+    output wire                                       result_sat
 );
 
   localparam SAMPLE_W = `SBD_SAMPLE_W;
-  localparam TAPS = 4;
-  localparam TABLES = `SBD_TABLES;
+  localparam HALF_TABLES = TABLES / 2;
+  localparam HALF_TAPS = TAPS / 2;
   localparam POWER_W = 2 * SAMPLE_W;
   localparam SHIFT_W = `SBD_SHIFT_W;
   localparam SHIFTED_W = POWER_W + (1 << SHIFT_W) - 1;
@@ -46,11 +54,13 @@ module sbd_act_lane (
   localparam PROD_W = TAPSUM_W + SAMPLE_W;
   localparam ACC_W = PROD_W + 3;
   localparam TAP_FIELD_W = 4;
-  localparam TAP_W = `SBD_TAP_W;
+  localparam TAP_W = $clog2(TAPS);
+  localparam INDEX_TAP_LSB = `SBD_TAP_W;
 
   localparam [INTERP_W-1:0] INTERP_HALF = 1 << (FRAC_W - 1);
   localparam signed [ACC_W-1:0] OUT_HALF = 1 << (GAIN_FRAC - 1);
   localparam signed [PART_W-1:0] PART_ZERO = 0;
+  localparam signed [ACC_W-1:0] ACC_ZERO = 0;
   localparam signed [SUM_W-1:0] TAPSUM_MAX = (1 << (TAPSUM_W - 1)) - 1;
   localparam signed [SUM_W-1:0] TAPSUM_MIN = -(1 << (TAPSUM_W - 1));
   localparam SCALED_W = ACC_W - GAIN_FRAC;
@@ -122,7 +132,7 @@ module sbd_act_lane (
   genvar table_num;
   generate
     for (table_num = 0; table_num < TABLES; table_num = table_num + 1) begin : g_table
-      wire [  TAP_W-1:0] index_tap = taps[TAP_FIELD_W*table_num+TAP_W+:TAP_W];
+      wire [  TAP_W-1:0] index_tap = taps[TAP_FIELD_W*table_num+INDEX_TAP_LSB+:TAP_W];
       wire [ENTRY_W-1:0] entry = index_window[index_tap*ENTRY_W+:ENTRY_W];
       wire [ WORD_W-1:0] word;
 
@@ -213,16 +223,33 @@ module sbd_act_lane (
         assign term_q[table_num] = (data_tap == tap) ? wide_q : PART_ZERO;
       end
 
+      wire signed [PART_W-1:0] low_i [0:HALF_TABLES-1];
+      wire signed [PART_W-1:0] low_q [0:HALF_TABLES-1];
+      wire signed [PART_W-1:0] high_i[0:HALF_TABLES-1];
+      wire signed [PART_W-1:0] high_q[0:HALF_TABLES-1];
+
+      assign low_i[0]  = term_i[0];
+      assign low_q[0]  = term_q[0];
+      assign high_i[0] = term_i[HALF_TABLES];
+      assign high_q[0] = term_q[HALF_TABLES];
+
+      for (table_num = 1; table_num < HALF_TABLES; table_num = table_num + 1) begin : g_sum
+        assign low_i[table_num]  = low_i[table_num-1] + term_i[table_num];
+        assign low_q[table_num]  = low_q[table_num-1] + term_q[table_num];
+        assign high_i[table_num] = high_i[table_num-1] + term_i[HALF_TABLES+table_num];
+        assign high_q[table_num] = high_q[table_num-1] + term_q[HALF_TABLES+table_num];
+      end
+
       reg signed [PART_W-1:0] low_i_reg;
       reg signed [PART_W-1:0] low_q_reg;
       reg signed [PART_W-1:0] high_i_reg;
       reg signed [PART_W-1:0] high_q_reg;
 
       always @(posedge clk) begin
-        low_i_reg  <= term_i[0] + term_i[1] + term_i[2] + term_i[3];
-        low_q_reg  <= term_q[0] + term_q[1] + term_q[2] + term_q[3];
-        high_i_reg <= term_i[4] + term_i[5] + term_i[6] + term_i[7];
-        high_q_reg <= term_q[4] + term_q[5] + term_q[6] + term_q[7];
+        low_i_reg  <= low_i[HALF_TABLES-1];
+        low_q_reg  <= low_q[HALF_TABLES-1];
+        high_i_reg <= high_i[HALF_TABLES-1];
+        high_q_reg <= high_q[HALF_TABLES-1];
       end
 
       wire signed [SUM_W-1:0] sum_i = low_i_reg + high_i_reg;
@@ -280,34 +307,45 @@ module sbd_act_lane (
     end
   endgenerate
 
-  // Four-way sum in two halves, rounding constant in the first
-  wire signed [ACC_W-1:0] ii0 = prod_ii_all[0*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] ii1 = prod_ii_all[1*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] ii2 = prod_ii_all[2*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] ii3 = prod_ii_all[3*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] qq0 = prod_qq_all[0*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] qq1 = prod_qq_all[1*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] qq2 = prod_qq_all[2*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] qq3 = prod_qq_all[3*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] iq0 = prod_iq_all[0*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] iq1 = prod_iq_all[1*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] iq2 = prod_iq_all[2*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] iq3 = prod_iq_all[3*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] qi0 = prod_qi_all[0*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] qi1 = prod_qi_all[1*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] qi2 = prod_qi_all[2*ACC_W+:ACC_W];
-  wire signed [ACC_W-1:0] qi3 = prod_qi_all[3*ACC_W+:ACC_W];
+  // Sum over the taps in two halves, rounding constant in the first
+  wire signed [ACC_W-1:0] sum_low_i [0:HALF_TAPS];
+  wire signed [ACC_W-1:0] sum_low_q [0:HALF_TAPS];
+  wire signed [ACC_W-1:0] sum_high_i[0:HALF_TAPS];
+  wire signed [ACC_W-1:0] sum_high_q[0:HALF_TAPS];
 
-  reg signed  [ACC_W-1:0] acc_low_i_reg;
-  reg signed  [ACC_W-1:0] acc_low_q_reg;
-  reg signed  [ACC_W-1:0] acc_high_i_reg;
-  reg signed  [ACC_W-1:0] acc_high_q_reg;
+  assign sum_low_i[0]  = OUT_HALF;
+  assign sum_low_q[0]  = OUT_HALF;
+  assign sum_high_i[0] = ACC_ZERO;
+  assign sum_high_q[0] = ACC_ZERO;
+
+  generate
+    for (tap = 0; tap < HALF_TAPS; tap = tap + 1) begin : g_acc
+      wire signed [ACC_W-1:0] low_ii = prod_ii_all[tap*ACC_W+:ACC_W];
+      wire signed [ACC_W-1:0] low_qq = prod_qq_all[tap*ACC_W+:ACC_W];
+      wire signed [ACC_W-1:0] low_iq = prod_iq_all[tap*ACC_W+:ACC_W];
+      wire signed [ACC_W-1:0] low_qi = prod_qi_all[tap*ACC_W+:ACC_W];
+      wire signed [ACC_W-1:0] high_ii = prod_ii_all[(HALF_TAPS+tap)*ACC_W+:ACC_W];
+      wire signed [ACC_W-1:0] high_qq = prod_qq_all[(HALF_TAPS+tap)*ACC_W+:ACC_W];
+      wire signed [ACC_W-1:0] high_iq = prod_iq_all[(HALF_TAPS+tap)*ACC_W+:ACC_W];
+      wire signed [ACC_W-1:0] high_qi = prod_qi_all[(HALF_TAPS+tap)*ACC_W+:ACC_W];
+
+      assign sum_low_i[tap+1]  = sum_low_i[tap] + low_ii - low_qq;
+      assign sum_low_q[tap+1]  = sum_low_q[tap] + low_iq + low_qi;
+      assign sum_high_i[tap+1] = sum_high_i[tap] + high_ii - high_qq;
+      assign sum_high_q[tap+1] = sum_high_q[tap] + high_iq + high_qi;
+    end
+  endgenerate
+
+  reg signed [ACC_W-1:0] acc_low_i_reg;
+  reg signed [ACC_W-1:0] acc_low_q_reg;
+  reg signed [ACC_W-1:0] acc_high_i_reg;
+  reg signed [ACC_W-1:0] acc_high_q_reg;
 
   always @(posedge clk) begin
-    acc_low_i_reg  <= OUT_HALF + ii0 - qq0 + ii1 - qq1;
-    acc_low_q_reg  <= OUT_HALF + iq0 + qi0 + iq1 + qi1;
-    acc_high_i_reg <= ii2 - qq2 + ii3 - qq3;
-    acc_high_q_reg <= iq2 + qi2 + iq3 + qi3;
+    acc_low_i_reg  <= sum_low_i[HALF_TAPS];
+    acc_low_q_reg  <= sum_low_q[HALF_TAPS];
+    acc_high_i_reg <= sum_high_i[HALF_TAPS];
+    acc_high_q_reg <= sum_high_q[HALF_TAPS];
   end
 
   // Final add, shift and saturation

@@ -16,7 +16,8 @@ sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "mod
 import sbd_adapt_model as model  # noqa: E402
 from run import verilator_build  # noqa: E402
 
-RTL = ["sbd_sqrt_rom.v", "sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_tablegen.v"]
+RTL = ["sbd_sqrt_rom.v", "sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_tablegen_terms.v",
+       "sbd_tablegen_norm.v", "sbd_tablegen_clamp.v", "sbd_tablegen.v"]
 TABLES = 8
 ENTRIES = 64
 POINTS = 65
