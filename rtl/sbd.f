@@ -2,8 +2,12 @@
 rtl/sbd_ram_1r1w.v
 rtl/sbd_ram_sp.v
 rtl/sbd_cordic.v
+rtl/sbd_cfr_peak.v
+rtl/sbd_cfr_alpha.v
 rtl/sbd_cfr_search.v
 rtl/sbd_cfr_gen.v
+rtl/sbd_cfr_pulse.v
+rtl/sbd_cfr_subtract.v
 rtl/sbd_cfr_cancel.v
 rtl/sbd_act_lane.v
 rtl/sbd_actuator.v

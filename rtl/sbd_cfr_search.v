@@ -1,10 +1,10 @@
 `include "sbd_defs.vh"
 
-// Peak search of both CFR stages of one chain. Each stage squares its input
-// samples, qualifies local maxima above T^2 and picks the largest qualified
-// sample of every two-beat block. The stages take turns on one CORDIC and one
-// gain multiplier, and each pick goes to the lowest free generator of its
-// stage 36 cycles after the block's first beat was at the stage input.
+// Peak search of both CFR stages of one chain. Each stage picks the largest
+// qualified sample of every two-beat block in its own sbd_cfr_peak. The stages
+// take turns on one CORDIC and one gain multiplier, and each pick goes to the
+// lowest free generator of its stage 36 cycles after the block's first beat
+// was at the stage input.
 module sbd_cfr_search (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -31,8 +31,6 @@ module sbd_cfr_search (
 );
 
   localparam integer STAGES = 2;
-  localparam integer LANES = `SBD_LANES;
-  localparam integer BLOCK_SAMPLES = 2 * LANES;
   localparam integer SAMPLE_W = `SBD_SAMPLE_W;
   localparam integer CSAMPLE_W = `SBD_CSAMPLE_W;
   localparam integer BEAT_W = `SBD_BEAT_W;
@@ -43,27 +41,6 @@ module sbd_cfr_search (
   localparam integer USER_W = OFFSET_W + COUNT_W;
   localparam integer ALPHA_W = `SBD_ALPHA_W;
   localparam integer CORDIC_W = `SBD_CORDIC_W;
-  localparam integer GAIN_W = `SBD_CFR_GAIN_W;
-
-  // I = Q = -32768 gives exactly 2^31, so powers carry one bit more than
-  // SBD_CFR_POW_W
-  localparam integer POW_W = 2 * SAMPLE_W;
-
-  // Qualification window, compare distances and history
-  localparam integer WIN_MAX = 4;
-  localparam integer CMP_W = LANES * WIN_MAX;
-  localparam integer CMP_BEATS = 4;
-  localparam integer SPAN_BEATS = 3;
-  localparam integer EN_BLOCKS = 3;
-
-  // The pick selects from input beats 7 and 6 cycles old
-  localparam integer DATA_DELAY = 7;
-
-  // Alpha rounding
-  localparam integer PROD_W = CORDIC_W + GAIN_W + 1;
-  localparam integer GAIN_SHIFT = 18;
-  localparam [PROD_W-1:0] GAIN_HALF = {{(PROD_W - 1) {1'b0}}, 1'b1} << (GAIN_SHIFT - 1);
-  localparam integer PROD_TOP_W = PROD_W - GAIN_SHIFT - ALPHA_W;
 
   // Generator busy time, from the cycle after the allocation
   localparam integer BUSY_W = 6;
@@ -76,7 +53,7 @@ module sbd_cfr_search (
   localparam [START_W-1:0] S2_START = `SBD_IN_LAT + `SBD_CFR_STAGE_LAT;
   localparam [START_W-1:0] START_STEP = 1;
 
-  genvar s, l, k, r, g;
+  genvar s, g;
 
   // Start-up mask. After reset the first beat reaches stage 2 only in cycle
   // 69, and until then its input can carry stale delay-line data, so we treat
@@ -99,9 +76,6 @@ module sbd_cfr_search (
   wire [STAGES*CSAMPLE_W-1:0] issue_data;
   wire [STAGES*USER_W-1:0] issue_user;
 
-  // Window W as a mask over distances 1..WIN_MAX
-  wire [WIN_MAX-1:0] win_mask = {&win, win[1], |win, 1'b1};
-
   // Cycles after the block's first beat was at the stage input: squares 1,
   // powers 2, compares 3 to 6, pick 7, selected sample 8, CORDIC issue 13
   // (stage 1) or 14 (stage 2), alpha 34 or 35, allocation 36.
@@ -109,183 +83,21 @@ module sbd_cfr_search (
     for (s = 0; s < STAGES; s = s + 1) begin : g_stage
       // Stage 1 issues from position 2 in the cycle before stage 2 issues
       // from position 3, so the stages alternate on the CORDIC.
-      localparam integer PICK_DEPTH = (s == 0) ? 3 : 4;
-
-      wire [BEAT_W-1:0] data = stage_data[s*BEAT_W+:BEAT_W];
-      wire live = stage_live[s];
-
-      reg [2*LANES*POW_W-1:0] square_reg;
-      reg [LANES*POW_W-1:0] pow_reg;
-      reg [LANES*POW_W-1:0] pow_prev_reg;
-      reg [POW_W-1:0] pow_prev2_reg;
-      reg [POW_W-1:0] thr_sq_reg;
-      reg [CMP_BEATS*CMP_W-1:0] gt_reg;
-      reg [CMP_BEATS*LANES-1:0] over_reg;
-      reg [SPAN_BEATS-1:0] span_reg;
-      reg [EN_BLOCKS-1:0] en_reg;
-      reg [DATA_DELAY*BEAT_W-1:0] data_reg;
-      reg best_valid_reg;
-      reg [BLOCK_SAMPLES-1:0] best_reg;
-      reg [COUNT_W-1:0] best_count_reg;
-      reg [PICK_DEPTH-1:0] pick_valid_reg;
-      reg [PICK_DEPTH*CSAMPLE_W-1:0] pick_data_reg;
-      reg [PICK_DEPTH*USER_W-1:0] pick_user_reg;
-
-      wire [2*LANES*POW_W-1:0] square_next;
-      wire [LANES*POW_W-1:0] pow_next;
-      wire [CMP_W-1:0] gt_next;
-      wire [LANES-1:0] over_next;
-      wire span_next;
-
-      // Squares and powers
-      for (l = 0; l < LANES; l = l + 1) begin : g_lane
-        wire signed [SAMPLE_W-1:0] sample_i = data[l*CSAMPLE_W+:SAMPLE_W];
-        wire signed [SAMPLE_W-1:0] sample_q = data[l*CSAMPLE_W+SAMPLE_W+:SAMPLE_W];
-        wire signed [POW_W-1:0] square_i = sample_i * sample_i;
-        wire signed [POW_W-1:0] square_q = sample_q * sample_q;
-
-        assign square_next[2*l*POW_W+:2*POW_W] = live ? {square_q, square_i} : {2 * POW_W{1'b0}};
-        assign pow_next[l*POW_W+:POW_W] = square_reg[2*l*POW_W+:POW_W]
-                                        + square_reg[(2*l+1)*POW_W+:POW_W];
-      end
-
-      // Compare every new power with the four before it, and the last lane
-      // also with the first lane of the beat before, which may share its block
-      wire [(2*LANES+1)*POW_W-1:0] pow_window = {pow_reg, pow_prev_reg, pow_prev2_reg};
-
-      for (l = 0; l < LANES; l = l + 1) begin : g_cmp
-        wire [POW_W-1:0] pow_new = pow_window[(LANES+1+l)*POW_W+:POW_W];
-
-        for (k = 1; k <= WIN_MAX; k = k + 1) begin : g_dist
-          assign gt_next[l*WIN_MAX+k-1] = pow_new > pow_window[(LANES+1+l-k)*POW_W+:POW_W];
-        end
-
-        assign over_next[l] = pow_new > thr_sq_reg;
-      end
-
-      assign span_next = pow_window[2*LANES*POW_W+:POW_W] > pow_window[POW_W+:POW_W];
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          square_reg <= {2 * LANES * POW_W{1'b0}};
-          pow_reg <= {LANES * POW_W{1'b0}};
-          pow_prev_reg <= {LANES * POW_W{1'b0}};
-          pow_prev2_reg <= {POW_W{1'b0}};
-          gt_reg <= {CMP_BEATS * CMP_W{1'b0}};
-          over_reg <= {CMP_BEATS * LANES{1'b0}};
-          span_reg <= {SPAN_BEATS{1'b0}};
-        end else begin
-          square_reg <= square_next;
-          pow_reg <= pow_next;
-          pow_prev_reg <= pow_reg;
-          pow_prev2_reg <= pow_prev_reg[(LANES-1)*POW_W+:POW_W];
-          gt_reg <= {gt_next, gt_reg[CMP_BEATS*CMP_W-1:CMP_W]};
-          over_reg <= {over_next, over_reg[CMP_BEATS*LANES-1:LANES]};
-          span_reg <= {span_next, span_reg[SPAN_BEATS-1:1]};
-        end
-      end
-
-      always @(posedge clk) begin
-        thr_sq_reg <= stage_thr[s*SAMPLE_W+:SAMPLE_W] * stage_thr[s*SAMPLE_W+:SAMPLE_W];
-        data_reg   <= {data, data_reg[DATA_DELAY*BEAT_W-1:BEAT_W]};
-      end
-
-      // Qualification, once the next block's second beat has been compared.
-      // gt_reg holds four beats, oldest first, so block sample r starts at
-      // bit r*WIN_MAX.
-      wire [BLOCK_SAMPLES-1:0] qual;
-      wire [BLOCK_SAMPLES-1:0] best_next;
-      wire [COUNT_W-1:0] qual_count;
-
-      for (r = 0; r < BLOCK_SAMPLES; r = r + 1) begin : g_qual
-        wire [WIN_MAX-1:0] above_before;
-        wire [WIN_MAX-1:0] above_after;
-
-        for (k = 1; k <= WIN_MAX; k = k + 1) begin : g_dist
-          assign above_before[k-1] = gt_reg[r*WIN_MAX+k-1];
-          assign above_after[k-1]  = ~gt_reg[(r+k)*WIN_MAX+k-1];
-        end
-
-        assign qual[r] = over_reg[r] & (&(above_before | ~win_mask)) & (&(above_after | ~win_mask));
-      end
-
-      // Block pick: beat every other qualified sample, earlier wins a tie
-      for (r = 0; r < BLOCK_SAMPLES; r = r + 1) begin : g_best
-        wire [BLOCK_SAMPLES-1:0] wins_over;
-
-        for (k = 0; k < BLOCK_SAMPLES; k = k + 1) begin : g_rival
-          if (k == r) begin : g_self
-            assign wins_over[k] = 1'b1;
-          end else if (r - k == BLOCK_SAMPLES - 1) begin : g_span
-            assign wins_over[k] = ~qual[k] | span_reg[0];
-          end else if (k < r) begin : g_earlier
-            assign wins_over[k] = ~qual[k] | gt_reg[r*WIN_MAX+r-k-1];
-          end else if (k - r == BLOCK_SAMPLES - 1) begin : g_span_later
-            assign wins_over[k] = ~qual[k] | ~span_reg[0];
-          end else begin : g_later
-            assign wins_over[k] = ~qual[k] | ~gt_reg[k*WIN_MAX+k-r-1];
-          end
-        end
-
-        assign best_next[r] = qual[r] & (&wins_over);
-      end
-
-      // Qualified samples are never adjacent, so at most three per block
-      assign qual_count = {1'b0, qual[0]} + {1'b0, qual[1]} + {1'b0, qual[2]}
-                        + {1'b0, qual[3]} + {1'b0, qual[4]} + {1'b0, qual[5]};
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          en_reg <= {EN_BLOCKS{1'b0}};
-          best_valid_reg <= 1'b0;
-        end else if (block_first) begin
-          en_reg <= {en_reg[EN_BLOCKS-2:0], enable[s]};
-          best_valid_reg <= en_reg[EN_BLOCKS-1] & (|qual);
-        end
-      end
-
-      always @(posedge clk) begin
-        if (block_first) begin
-          best_reg <= best_next;
-          best_count_reg <= qual_count;
-        end
-      end
-
-      // Pick sample, then wait for the CORDIC slot
-      reg [CSAMPLE_W-1:0] pick_sample;
-      reg [OFFSET_W-1:0] pick_offset;
-      integer idx;
-
-      always @(*) begin
-        pick_sample = {CSAMPLE_W{1'b0}};
-        pick_offset = {OFFSET_W{1'b0}};
-        for (idx = 0; idx < BLOCK_SAMPLES; idx = idx + 1) begin
-          if (best_reg[idx]) begin
-            pick_sample = pick_sample | data_reg[idx*CSAMPLE_W+:CSAMPLE_W];
-            pick_offset = pick_offset | idx[OFFSET_W-1:0];
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          pick_valid_reg <= {PICK_DEPTH{1'b0}};
-        end else if (!block_first) begin
-          pick_valid_reg <= {pick_valid_reg[PICK_DEPTH-2:0], best_valid_reg};
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!block_first) begin
-          pick_data_reg <= {pick_data_reg[(PICK_DEPTH-1)*CSAMPLE_W-1:0], pick_sample};
-          pick_user_reg <= {pick_user_reg[(PICK_DEPTH-1)*USER_W-1:0], best_count_reg, pick_offset};
-        end
-      end
-
-      assign issue_valid[s] = pick_valid_reg[PICK_DEPTH-1];
-      assign issue_data[s*CSAMPLE_W+:CSAMPLE_W] =
-          pick_data_reg[(PICK_DEPTH-1)*CSAMPLE_W+:CSAMPLE_W];
-      assign issue_user[s*USER_W+:USER_W] = pick_user_reg[(PICK_DEPTH-1)*USER_W+:USER_W];
+      sbd_cfr_peak #(
+          .PICK_DEPTH((s == 0) ? 3 : 4)
+      ) u_peak (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .block_first(block_first),
+          .live       (stage_live[s]),
+          .data       (stage_data[s*BEAT_W+:BEAT_W]),
+          .enable     (enable[s]),
+          .win        (win),
+          .thr        (stage_thr[s*SAMPLE_W+:SAMPLE_W]),
+          .issue_valid(issue_valid[s]),
+          .issue_data (issue_data[s*CSAMPLE_W+:CSAMPLE_W]),
+          .issue_user (issue_user[s*USER_W+:USER_W])
+      );
     end
   endgenerate
 
@@ -314,85 +126,25 @@ module sbd_cfr_search (
       .m_user (cordic_user)
   );
 
-  // Gain multiply
-  wire signed [GAIN_W:0] gain = {1'b0, cordic_sel ? gain2 : gain1};
-  wire signed [CORDIC_W-1:0] excess_i = cordic_x;
-  wire signed [CORDIC_W-1:0] excess_q = cordic_y;
+  // Gain and rounding
+  wire [STAGES-1:0] result_valid;
+  wire [STAGES*USER_W-1:0] result_user;
+  wire [STAGES*2*ALPHA_W-1:0] result_alpha;
 
-  reg prod_valid_reg;
-  reg prod_sel_reg;
-  reg [USER_W-1:0] prod_user_reg;
-  reg signed [PROD_W-1:0] prod_i_reg;
-  reg signed [PROD_W-1:0] prod_q_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prod_valid_reg <= 1'b0;
-    end else begin
-      prod_valid_reg <= cordic_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    prod_sel_reg <= cordic_sel;
-    prod_user_reg <= cordic_user;
-    prod_i_reg <= excess_i * gain;
-    prod_q_reg <= excess_q * gain;
-  end
-
-  // Round to alpha
-  wire [PROD_W-1:0] round_i = prod_i_reg + GAIN_HALF;
-  wire [PROD_W-1:0] round_q = prod_q_reg + GAIN_HALF;
-  wire [ALPHA_W-1:0] alpha_i;
-  wire [ALPHA_W-1:0] alpha_q;
-  wire [PROD_TOP_W-1:0] round_i_top_unused;
-  wire [PROD_TOP_W-1:0] round_q_top_unused;
-  wire [GAIN_SHIFT-1:0] round_i_frac_unused;
-  wire [GAIN_SHIFT-1:0] round_q_frac_unused;
-
-  assign {round_i_top_unused, alpha_i, round_i_frac_unused} = round_i;
-  assign {round_q_top_unused, alpha_q, round_q_frac_unused} = round_q;
-
-  reg round_valid_reg;
-  reg round_sel_reg;
-  reg [USER_W-1:0] round_user_reg;
-  reg [2*ALPHA_W-1:0] round_alpha_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      round_valid_reg <= 1'b0;
-    end else begin
-      round_valid_reg <= prod_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    round_sel_reg   <= prod_sel_reg;
-    round_user_reg  <= prod_user_reg;
-    round_alpha_reg <= {alpha_q, alpha_i};
-  end
-
-  // Stage 1 comes out one cycle early and waits
-  reg pad_valid_reg;
-  reg [USER_W-1:0] pad_user_reg;
-  reg [2*ALPHA_W-1:0] pad_alpha_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pad_valid_reg <= 1'b0;
-    end else begin
-      pad_valid_reg <= round_valid_reg & ~round_sel_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    pad_user_reg  <= round_user_reg;
-    pad_alpha_reg <= round_alpha_reg;
-  end
-
-  wire [STAGES-1:0] result_valid = {round_valid_reg & round_sel_reg, pad_valid_reg};
-  wire [STAGES*USER_W-1:0] result_user = {round_user_reg, pad_user_reg};
-  wire [STAGES*2*ALPHA_W-1:0] result_alpha = {round_alpha_reg, pad_alpha_reg};
+  sbd_cfr_alpha u_alpha (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gain1       (gain1),
+      .gain2       (gain2),
+      .cordic_valid(cordic_valid),
+      .cordic_sel  (cordic_sel),
+      .cordic_x    (cordic_x),
+      .cordic_y    (cordic_y),
+      .cordic_user (cordic_user),
+      .result_valid(result_valid),
+      .result_user (result_user),
+      .result_alpha(result_alpha)
+  );
 
   // Allocation and busy generators
   wire [STAGES-1:0] alloc_valid;
