@@ -74,9 +74,14 @@ PNR_UNIT.corr_basis      = sbd_corr_basis
 PNR_UNIT.solver_update   = sbd_solver_update
 PNR_UNIT.cfr_gen         = sbd_cfr_gen
 PNR_UNIT.coef_store      = sbd_coef_store
+PNR_UNIT.cfr_peak        = sbd_cfr_peak
+PNR_UNIT.cfr_alpha       = sbd_cfr_alpha
+PNR_UNIT.cfr_pulse       = sbd_cfr_pulse READERS 2 TAPS 64
+PNR_UNIT.cfr_subtract    = sbd_cfr_subtract GENS 2
 PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_readback \
           solver_load rsqrt solver_vec regs corr_sums corr_tree corr_schedule stream divider \
-          sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store
+          sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store \
+          cfr_peak cfr_alpha cfr_pulse cfr_subtract
 # Units with many ports per cell need a larger die to fit their pins
 PNR_UTIL.engine_regs     = 30
 PNR_UTIL.corr_readback   = 12
