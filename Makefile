@@ -74,9 +74,16 @@ PNR_UNIT.corr_basis      = sbd_corr_basis
 PNR_UNIT.solver_update   = sbd_solver_update
 PNR_UNIT.cfr_gen         = sbd_cfr_gen
 PNR_UNIT.coef_store      = sbd_coef_store
+PNR_UNIT.align_ctrl      = sbd_align_ctrl
+PNR_UNIT.align_sums      = sbd_align_fit_sums
+PNR_UNIT.align_gain      = sbd_align_fit_gain
+PNR_UNIT.align_result    = sbd_align_fit_result
+PNR_UNIT.xcorr           = sbd_xcorr MACS 4
+PNR_UNIT.ram_sp          = sbd_ram_sp DEPTH 2731 WIDTH 96 ADDR_W 12
 PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_readback \
           solver_load rsqrt solver_vec regs corr_sums corr_tree corr_schedule stream divider \
-          sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store
+          sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store \
+          align_ctrl align_sums align_gain align_result xcorr ram_sp
 # Units with many ports per cell need a larger die to fit their pins
 PNR_UTIL.engine_regs     = 30
 PNR_UTIL.corr_readback   = 12

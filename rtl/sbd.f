@@ -13,7 +13,11 @@ rtl/sbd_chain.v
 rtl/sbd_divider.v
 rtl/sbd_xcorr.v
 rtl/sbd_align_taps.v
+rtl/sbd_align_fit_sums.v
+rtl/sbd_align_fit_gain.v
+rtl/sbd_align_fit_result.v
 rtl/sbd_align_fit.v
+rtl/sbd_align_ctrl.v
 rtl/sbd_align.v
 rtl/sbd_farrow.v
 rtl/sbd_reader.v

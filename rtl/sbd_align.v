@@ -1,14 +1,14 @@
 `include "sbd_defs.vh"
 
-// Alignment of the feedback to the actuator output. A full run correlates the
-// envelopes, takes the peak lag and its parabolic fraction, derives the Farrow
-// taps, then streams the aligned pairs once to fit gain and DC from exact sums
-// and to form W and S. A verify run keeps the delay and the taps and only
-// refits over the verify window. The three divisions share one serial divider.
+// Alignment of the feedback to the actuator output: the control, the
+// envelope correlator, the Farrow taps, the gain and DC fit and the divider
+// that the control shares among its three divisions. XCORR_MACS sets the
+// correlator width and with it the number of correlation passes.
 module sbd_align #(
-    parameter COEF_W  = 18,
-    parameter VALUE_W = 18,
-    parameter SHIFT_W = 6
+    parameter COEF_W     = 18,
+    parameter VALUE_W    = 18,
+    parameter SHIFT_W    = 6,
+    parameter XCORR_MACS = 64
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -41,115 +41,18 @@ module sbd_align #(
     output wire        [       SHIFT_W-1:0] recip_shift
 );
 
-  localparam integer INDEX_W = 15;
   localparam integer COUNT_W = 14;
-
-  // Correlation
   localparam integer ACC_W = 43;
   localparam integer LAG_W = 10;
   localparam integer LIMB_W = 26;
   localparam integer SUM_LO_W = 35;
   localparam integer SUM_HI_W = 26;
-  localparam integer PASS_W = 3;
-  localparam [PASS_W-1:0] PASS_LAST = 3'd4;
-  localparam [COUNT_W-1:0] PASS_SAMPLES = 2112;
-  localparam signed [INDEX_W-1:0] LAG_FIRST = -1;
-  localparam signed [LAG_W-1:0] LAG_FIRST_W = -1;
-  localparam signed [LAG_W-1:0] LAG_LAST_W = 257;
-  localparam signed [LAG_W-1:0] DELAY_MAX = 255;
-
-  // Peak-to-mean test: fail when 16 * 259 * R(d*) < ratio * sum of R
-  localparam [12:0] PEAK_SCALE = 16 * 259;
-  localparam integer P_LO_W = SUM_LO_W + 8;
-  localparam integer P_HI_W = SUM_HI_W + 8;
-  localparam integer Q_LO_W = LIMB_W + 13;
-  localparam integer Q_HI_W = ACC_W - LIMB_W + 13;
-  localparam integer D_LO_W = P_LO_W + 1;
-  localparam integer D_HI_W = P_HI_W + 1;
-  localparam integer H_W = D_HI_W + 1;
-
-  // Fraction
-  localparam integer FRAC_BITS = 15;
-  localparam [4:0] FRAC_COUNT = 5'd15;
-  localparam integer DIFF_W = ACC_W + 1;
-  localparam integer CURV_W = ACC_W + 2;
-  localparam [15:0] FRAC_HALF = 16'h8000;
-
-  // Divider
   localparam integer DIV_W = 46;
   localparam integer QUOT_W = 17;
   localparam integer DIV_COUNT_W = 5;
-  localparam [DIV_COUNT_W-1:0] GAIN_BITS = 17;
-  localparam [DIV_COUNT_W-1:0] RECIP_BITS = 16;
 
-  // Fit windows n = 8 .. 4103 (main) and 8 .. 2055 (verify)
-  localparam signed [INDEX_W-1:0] FIT_FIRST = 8;
-  localparam [COUNT_W-1:0] FIT_SAMPLES = 4096;
-  localparam [COUNT_W-1:0] VERIFY_SAMPLES = 2048;
-  localparam [COUNT_W-1:0] FARROW_EXTRA = 3;
-  localparam [2:0] TAP_LAST = 3'd6;
-
-  // States
-  localparam [4:0] S_IDLE = 5'd0;
-  localparam [4:0] S_XC_ISSUE = 5'd1;
-  localparam [4:0] S_XC_WAIT = 5'd2;
-  localparam [4:0] S_PEAK_MUL = 5'd3;
-  localparam [4:0] S_PEAK_SUB = 5'd4;
-  localparam [4:0] S_PEAK_TEST = 5'd5;
-  localparam [4:0] S_FRAC_DIV = 5'd6;
-  localparam [4:0] S_FRAC = 5'd7;
-  localparam [4:0] S_TAPS = 5'd8;
-  localparam [4:0] S_FIT_ISSUE = 5'd9;
-  localparam [4:0] S_FIT_WAIT = 5'd10;
-  localparam [4:0] S_FIT_MUL = 5'd11;
-  localparam [4:0] S_FIT_ADD = 5'd12;
-  localparam [4:0] S_FIT_SUB = 5'd13;
-  localparam [4:0] S_GAIN_I = 5'd14;
-  localparam [4:0] S_GAIN_Q = 5'd15;
-  localparam [4:0] S_DC_MUL = 5'd16;
-  localparam [4:0] S_DC_ADD = 5'd17;
-  localparam [4:0] S_DC_ROUND = 5'd18;
-  localparam [4:0] S_RECIP_SHIFT = 5'd19;
-  localparam [4:0] S_RECIP_I = 5'd20;
-  localparam [4:0] S_RECIP_Q = 5'd21;
-  localparam [4:0] S_DONE = 5'd22;
-  localparam [4:0] S_FAIL = 5'd23;
-
-  reg [4:0] state_reg;
-  reg verify_reg;
-  reg [PASS_W-1:0] pass_reg;
-  reg div_run_reg;
-  reg [2:0] step_reg;
-  reg done_reg;
-  reg fail_reg;
-
-  // Divider
-  reg div_start_reg;
-  reg [DIV_COUNT_W-1:0] div_bits_reg;
-  reg [DIV_W-1:0] div_num_reg;
-  reg [DIV_W-1:0] div_den_reg;
-  wire div_busy;
-  wire div_done;
-  wire [QUOT_W-1:0] div_quotient;
-
-  sbd_divider #(
-      .WIDTH  (DIV_W),
-      .QUOT_W (QUOT_W),
-      .COUNT_W(DIV_COUNT_W)
-  ) u_divider (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (div_start_reg),
-      .bits    (div_bits_reg),
-      .num     (div_num_reg),
-      .den     (div_den_reg),
-      .busy    (div_busy),
-      .done    (div_done),
-      .quotient(div_quotient)
-  );
-
-  // Correlation
-  wire xcorr_clear = start && !busy && !verify;
+  // Control
+  wire xcorr_clear;
   wire xcorr_done;
   wire signed [LAG_W-1:0] peak_lag;
   wire [ACC_W-1:0] peak_prev;
@@ -157,8 +60,137 @@ module sbd_align #(
   wire [ACC_W-1:0] peak_next;
   wire [SUM_LO_W-1:0] sum_low;
   wire [SUM_HI_W-1:0] sum_high;
+  wire div_start;
+  wire [DIV_COUNT_W-1:0] div_bits;
+  wire [DIV_W-1:0] div_num;
+  wire [DIV_W-1:0] div_den;
+  wire div_busy;
+  wire div_done;
+  wire [QUOT_W-1:0] div_quotient;
+  wire taps_run;
+  wire [2:0] step;
+  wire fit_verify;
+  wire [COUNT_W-1:0] fit_count;
+  wire fit_clear;
+  wire fit_collect;
+  wire fit_full;
+  wire fit_mul;
+  wire fit_add;
+  wire fit_sub;
+  wire gain_i;
+  wire gain_q;
+  wire dc_mul;
+  wire dc_add;
+  wire dc_round;
+  wire recip_i;
+  wire recip_q;
+  wire first_step;
+  wire den_positive;
+  wire [DIV_W-1:0] gain_num;
+  wire [DIV_W-1:0] gain_den;
+  wire gain_sat;
+  wire [2*VALUE_W-1:0] vnorm;
+  wire signed [7:0] shift0;
+  wire recip_fits;
+  wire [DIV_W-1:0] recip_num;
+  wire [SHIFT_W-1:0] shift;
+  wire publish;
 
+  sbd_align_ctrl #(
+      .XCORR_MACS (XCORR_MACS),
+      .VALUE_W    (VALUE_W),
+      .SHIFT_W    (SHIFT_W),
+      .COUNT_W    (COUNT_W),
+      .ACC_W      (ACC_W),
+      .LAG_W      (LAG_W),
+      .LIMB_W     (LIMB_W),
+      .SUM_LO_W   (SUM_LO_W),
+      .SUM_HI_W   (SUM_HI_W),
+      .DIV_W      (DIV_W),
+      .QUOT_W     (QUOT_W),
+      .DIV_COUNT_W(DIV_COUNT_W)
+  ) u_ctrl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (start),
+      .verify        (verify),
+      .ratio         (ratio),
+      .busy          (busy),
+      .done          (done),
+      .fail          (fail),
+      .stream_start  (stream_start),
+      .stream_z_first(stream_z_first),
+      .stream_z_count(stream_z_count),
+      .stream_y_first(stream_y_first),
+      .stream_y_count(stream_y_count),
+      .stream_busy   (stream_busy),
+      .delay_int     (delay_int),
+      .delay_frac    (delay_frac),
+      .xcorr_clear   (xcorr_clear),
+      .xcorr_done    (xcorr_done),
+      .peak_lag      (peak_lag),
+      .peak_prev     (peak_prev),
+      .peak_value    (peak_value),
+      .peak_next     (peak_next),
+      .sum_low       (sum_low),
+      .sum_high      (sum_high),
+      .div_start     (div_start),
+      .div_bits      (div_bits),
+      .div_num       (div_num),
+      .div_den       (div_den),
+      .div_busy      (div_busy),
+      .div_done      (div_done),
+      .div_quotient  (div_quotient),
+      .taps_run      (taps_run),
+      .step          (step),
+      .fit_verify    (fit_verify),
+      .fit_count     (fit_count),
+      .fit_clear     (fit_clear),
+      .fit_collect   (fit_collect),
+      .fit_full      (fit_full),
+      .fit_mul       (fit_mul),
+      .fit_add       (fit_add),
+      .fit_sub       (fit_sub),
+      .gain_i        (gain_i),
+      .gain_q        (gain_q),
+      .dc_mul        (dc_mul),
+      .dc_add        (dc_add),
+      .dc_round      (dc_round),
+      .recip_i       (recip_i),
+      .recip_q       (recip_q),
+      .first_step    (first_step),
+      .den_positive  (den_positive),
+      .gain_num      (gain_num),
+      .gain_den      (gain_den),
+      .gain_sat      (gain_sat),
+      .vnorm         (vnorm),
+      .shift0        (shift0),
+      .recip_fits    (recip_fits),
+      .recip_num     (recip_num),
+      .shift         (shift),
+      .publish       (publish)
+  );
+
+  // Divider
+  sbd_divider #(
+      .WIDTH  (DIV_W),
+      .QUOT_W (QUOT_W),
+      .COUNT_W(DIV_COUNT_W)
+  ) u_divider (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (div_start),
+      .bits    (div_bits),
+      .num     (div_num),
+      .den     (div_den),
+      .busy    (div_busy),
+      .done    (div_done),
+      .quotient(div_quotient)
+  );
+
+  // Correlation
   sbd_xcorr #(
+      .MACS    (XCORR_MACS),
       .ACC_W   (ACC_W),
       .LAG_W   (LAG_W),
       .LIMB_W  (LIMB_W),
@@ -182,66 +214,19 @@ module sbd_align #(
       .sum_high  (sum_high)
   );
 
-  // Peak test and fraction
-  reg [P_LO_W-1:0] p_low_reg;
-  reg [P_HI_W-1:0] p_high_reg;
-  reg [Q_LO_W-1:0] q_low_reg;
-  reg [Q_HI_W-1:0] q_high_reg;
-  reg signed [D_LO_W-1:0] d_low_reg;
-  reg signed [D_HI_W-1:0] d_high_reg;
-  reg signed [DIFF_W-1:0] diff_reg;
-  reg signed [CURV_W-1:0] curv_reg;
-  reg [DIV_W-1:0] frac_num_reg;
-  reg [DIV_W-1:0] frac_den_reg;
-  reg frac_neg_reg;
-  reg [15:0] frac_q_reg;
-  reg peak_fail_reg;
-
-  wire signed [D_LO_W-LIMB_W-1:0] d_low_top = d_low_reg[D_LO_W-1:LIMB_W];
-  wire signed [H_W-1:0] peak_margin = $signed(
-      {d_high_reg[D_HI_W-1], d_high_reg}
-  ) + $signed(
-      {{(H_W - D_LO_W + LIMB_W) {d_low_top[D_LO_W-LIMB_W-1]}}, d_low_top}
-  );
-  wire peak_low_rest = (d_low_reg[LIMB_W-1:0] != {LIMB_W{1'b0}});
-  wire ratio_fail = (peak_margin > 0) || ((peak_margin == 0) && peak_low_rest);
-  wire lag_fail = (peak_lag == LAG_FIRST_W) || (peak_lag == LAG_LAST_W);
-
-  wire [DIFF_W-1:0] diff_mag = diff_reg[DIFF_W-1] ? -diff_reg : diff_reg;
-  wire [CURV_W-1:0] curv_mag = curv_reg[CURV_W-1] ? -curv_reg : curv_reg;
-  wire split_down = frac_neg_reg && (frac_q_reg != 16'd0);
-  wire signed [LAG_W-1:0] split_int = split_down ? peak_lag - 1'b1 : peak_lag;
-  wire [15:0] split_mu = split_down ? 16'd0 - frac_q_reg : frac_q_reg;
-  wire split_fail = (split_int < 0) || (split_int > DELAY_MAX);
-
   // Farrow taps
-  reg [7:0] delay_int_reg;
-  reg [15:0] delay_frac_reg;
-
   sbd_align_taps #(
       .COEF_W(COEF_W)
   ) u_taps (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .run(state_reg == S_TAPS),
-      .step(step_reg),
-      .mu(delay_frac_reg),
-      .coef(farrow_coef)
+      .run  (taps_run),
+      .step (step),
+      .mu   (delay_frac),
+      .coef (farrow_coef)
   );
 
   // Gain, DC and reciprocal fit
-  wire [COUNT_W-1:0] fit_count = verify_reg ? VERIFY_SAMPLES : FIT_SAMPLES;
-  reg [SHIFT_W-1:0] shift_reg;
-  wire fit_full;
-  wire den_positive;
-  wire [DIV_W-1:0] gain_num;
-  wire [DIV_W-1:0] gain_den;
-  wire gain_sat;
-  wire [2*VALUE_W-1:0] vnorm;
-  wire signed [7:0] shift0;
-  wire recip_fits;
-  wire [DIV_W-1:0] recip_num;
-
   sbd_align_fit #(
       .VALUE_W(VALUE_W),
       .SHIFT_W(SHIFT_W),
@@ -251,25 +236,25 @@ module sbd_align #(
   ) u_fit (
       .clk          (clk),
       .rst_n        (rst_n),
-      .verify       (verify_reg),
+      .verify       (fit_verify),
       .samples      (fit_count),
-      .clear        (state_reg == S_FIT_ISSUE),
-      .collect      (state_reg == S_FIT_WAIT),
+      .clear        (fit_clear),
+      .collect      (fit_collect),
       .aligned_valid(aligned_valid),
       .aligned_z    (aligned_z),
       .aligned_y    (aligned_y),
       .full         (fit_full),
-      .fit_mul      (state_reg == S_FIT_MUL),
-      .fit_add      (state_reg == S_FIT_ADD),
-      .fit_sub      (state_reg == S_FIT_SUB),
-      .gain_i       (state_reg == S_GAIN_I),
-      .gain_q       (state_reg == S_GAIN_Q),
-      .dc_mul       (state_reg == S_DC_MUL),
-      .dc_add       (state_reg == S_DC_ADD),
-      .dc_round     (state_reg == S_DC_ROUND),
-      .recip_i      (state_reg == S_RECIP_I),
-      .recip_q      (state_reg == S_RECIP_Q),
-      .first_step   (step_reg == 3'd0),
+      .fit_mul      (fit_mul),
+      .fit_add      (fit_add),
+      .fit_sub      (fit_sub),
+      .gain_i       (gain_i),
+      .gain_q       (gain_q),
+      .dc_mul       (dc_mul),
+      .dc_add       (dc_add),
+      .dc_round     (dc_round),
+      .recip_i      (recip_i),
+      .recip_q      (recip_q),
+      .first_step   (first_step),
       .div_done     (div_done),
       .div_quotient (div_quotient),
       .den_positive (den_positive),
@@ -279,221 +264,13 @@ module sbd_align #(
       .vnorm        (vnorm),
       .shift0       (shift0),
       .recip_fits   (recip_fits),
-      .shift        (shift_reg),
+      .shift        (shift),
       .recip_num    (recip_num),
-      .publish      (state_reg == S_DONE),
+      .publish      (publish),
       .gain         (gain),
       .dc           (dc),
       .recip        (recip),
       .recip_shift  (recip_shift)
   );
-
-  // Control
-  reg fit_full_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= S_IDLE;
-      done_reg <= 1'b0;
-      fail_reg <= 1'b0;
-      div_start_reg <= 1'b0;
-      div_run_reg <= 1'b0;
-      fit_full_reg <= 1'b0;
-      pass_reg <= {PASS_W{1'b0}};
-      step_reg <= 3'd0;
-      verify_reg <= 1'b0;
-      delay_int_reg <= 8'd0;
-      delay_frac_reg <= 16'd0;
-    end else begin
-      done_reg <= 1'b0;
-      div_start_reg <= 1'b0;
-      fit_full_reg <= fit_full;
-      case (state_reg)
-        S_IDLE: begin
-          if (start) begin
-            verify_reg <= verify;
-            fail_reg   <= 1'b0;
-            pass_reg   <= {PASS_W{1'b0}};
-            state_reg  <= verify ? S_FIT_ISSUE : S_XC_ISSUE;
-          end
-        end
-        S_XC_ISSUE: begin
-          if (!stream_busy) begin
-            pass_reg <= pass_reg + 1'b1;
-            if (pass_reg == PASS_LAST) begin
-              state_reg <= S_XC_WAIT;
-            end
-          end
-        end
-        S_XC_WAIT: begin
-          if (xcorr_done) begin
-            state_reg <= S_PEAK_MUL;
-          end
-        end
-        S_PEAK_MUL: state_reg <= S_PEAK_SUB;
-        S_PEAK_SUB: state_reg <= S_PEAK_TEST;
-        S_PEAK_TEST: begin
-          peak_fail_reg <= ratio_fail || lag_fail;
-          div_run_reg   <= 1'b0;
-          if (frac_den_reg == {DIV_W{1'b0}}) begin
-            frac_q_reg <= 16'd0;
-          end else if (frac_num_reg >= frac_den_reg) begin
-            frac_q_reg <= FRAC_HALF;
-          end else begin
-            div_start_reg <= 1'b1;
-            div_bits_reg  <= FRAC_COUNT;
-            div_num_reg   <= frac_num_reg;
-            div_den_reg   <= frac_den_reg;
-            div_run_reg   <= 1'b1;
-          end
-          state_reg <= S_FRAC_DIV;
-        end
-        S_FRAC_DIV: begin
-          if (div_done) begin
-            frac_q_reg <= {1'b0, div_quotient[FRAC_BITS-1:0]};
-          end
-          if (div_done || (!div_run_reg && !div_start_reg)) begin
-            state_reg <= S_FRAC;
-          end
-        end
-        S_FRAC: begin
-          if (peak_fail_reg || split_fail) begin
-            state_reg <= S_FAIL;
-          end else begin
-            delay_int_reg <= split_int[7:0];
-            delay_frac_reg <= split_mu;
-            step_reg <= 3'd0;
-            state_reg <= S_TAPS;
-          end
-        end
-        S_TAPS: begin
-          step_reg <= step_reg + 1'b1;
-          if (step_reg == TAP_LAST) begin
-            state_reg <= S_FIT_ISSUE;
-          end
-        end
-        S_FIT_ISSUE: begin
-          if (!stream_busy) begin
-            state_reg <= S_FIT_WAIT;
-          end
-        end
-        S_FIT_WAIT: begin
-          if (fit_full_reg) begin
-            state_reg <= S_FIT_MUL;
-          end
-        end
-        S_FIT_MUL: state_reg <= S_FIT_ADD;
-        S_FIT_ADD: state_reg <= S_FIT_SUB;
-        S_FIT_SUB: begin
-          step_reg  <= 3'd0;
-          state_reg <= S_GAIN_I;
-        end
-        S_GAIN_I, S_GAIN_Q: begin
-          // Step 0 issues the division, step 1 waits for it
-          if (step_reg == 3'd0) begin
-            if (!den_positive) begin
-              state_reg <= S_FAIL;
-            end else begin
-              div_bits_reg <= GAIN_BITS;
-              div_den_reg <= gain_den;
-              div_num_reg <= gain_num;
-              div_start_reg <= !gain_sat;
-              step_reg <= 3'd1;
-            end
-          end else if (!div_start_reg && !div_busy) begin
-            step_reg  <= 3'd0;
-            state_reg <= (state_reg == S_GAIN_I) ? S_GAIN_Q : S_DC_MUL;
-          end
-        end
-        S_DC_MUL: state_reg <= S_DC_ADD;
-        S_DC_ADD: state_reg <= S_DC_ROUND;
-        S_DC_ROUND: state_reg <= S_RECIP_SHIFT;
-        S_RECIP_SHIFT: begin
-          if ((vnorm == {(2 * VALUE_W) {1'b0}}) || (shift0 < 0)) begin
-            state_reg <= S_FAIL;
-          end else if (recip_fits) begin
-            shift_reg <= shift0[SHIFT_W-1:0];
-            step_reg  <= 3'd0;
-            state_reg <= S_RECIP_I;
-          end else if (shift0 == 0) begin
-            state_reg <= S_FAIL;
-          end else begin
-            shift_reg <= shift0[SHIFT_W-1:0] - 1'b1;
-            step_reg  <= 3'd0;
-            state_reg <= S_RECIP_I;
-          end
-        end
-        S_RECIP_I, S_RECIP_Q: begin
-          if (step_reg == 3'd0) begin
-            div_bits_reg <= RECIP_BITS;
-            div_den_reg <= {{(DIV_W - 2 * VALUE_W) {1'b0}}, vnorm};
-            div_num_reg <= recip_num;
-            div_start_reg <= 1'b1;
-            step_reg <= 3'd1;
-          end else if (!div_start_reg && !div_busy) begin
-            step_reg  <= 3'd0;
-            state_reg <= (state_reg == S_RECIP_I) ? S_RECIP_Q : S_DONE;
-          end
-        end
-        S_DONE: begin
-          done_reg  <= 1'b1;
-          state_reg <= S_IDLE;
-        end
-        S_FAIL: begin
-          done_reg  <= 1'b1;
-          fail_reg  <= 1'b1;
-          state_reg <= S_IDLE;
-        end
-        default: state_reg <= S_IDLE;
-      endcase
-    end
-  end
-
-  // Peak test and fraction datapath
-  always @(posedge clk) begin
-    if (state_reg == S_PEAK_MUL) begin
-      p_low_reg <= ratio * sum_low;
-      p_high_reg <= ratio * sum_high;
-      q_low_reg <= PEAK_SCALE * peak_value[LIMB_W-1:0];
-      q_high_reg <= PEAK_SCALE * peak_value[ACC_W-1:LIMB_W];
-      diff_reg <= $signed({1'b0, peak_prev}) - $signed({1'b0, peak_next});
-      curv_reg <= $signed(
-          {2'b00, peak_prev}
-      ) + $signed(
-          {2'b00, peak_next}
-      ) - $signed(
-          {1'b0, peak_value, 1'b0}
-      );
-    end
-    if (state_reg == S_PEAK_SUB) begin
-      d_low_reg <= $signed({1'b0, p_low_reg}) - $signed({{(D_LO_W - Q_LO_W) {1'b0}}, q_low_reg});
-      d_high_reg <= $signed({1'b0, p_high_reg}) - $signed({{(D_HI_W - Q_HI_W) {1'b0}}, q_high_reg});
-      frac_num_reg <= {{(DIV_W - DIFF_W) {1'b0}}, diff_mag};
-      frac_den_reg <= {{(DIV_W - CURV_W) {1'b0}}, curv_mag};
-      frac_neg_reg <= diff_reg[DIFF_W-1] ^ curv_reg[CURV_W-1];
-    end
-  end
-
-  // Streams: a correlation pass reads y from lag d0 and z from 0, a fit reads
-  // z from n = 8 and y from 8 + D_int - 1, three samples longer
-  wire xc_issue = (state_reg == S_XC_ISSUE) && !stream_busy;
-  wire fit_issue = (state_reg == S_FIT_ISSUE) && !stream_busy;
-  wire signed [INDEX_W-1:0] pass_lag = LAG_FIRST + $signed(
-      {{(INDEX_W - PASS_W - 6) {1'b0}}, pass_reg, 6'd0}
-  );
-
-  assign stream_start = xc_issue || fit_issue;
-  assign stream_z_first = xc_issue ? {INDEX_W{1'b0}} : FIT_FIRST;
-  assign stream_z_count = xc_issue ? PASS_SAMPLES : fit_count;
-  assign stream_y_first = xc_issue ? pass_lag : FIT_FIRST + $signed(
-      {{(INDEX_W - 8) {1'b0}}, delay_int_reg}
-  ) - 1'b1;
-  assign stream_y_count = xc_issue ? PASS_SAMPLES : fit_count + FARROW_EXTRA;
-
-  assign busy = (state_reg != S_IDLE);
-  assign done = done_reg;
-  assign fail = fail_reg;
-  assign delay_int = delay_int_reg;
-  assign delay_frac = delay_frac_reg;
 
 endmodule

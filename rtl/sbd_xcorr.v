@@ -1,13 +1,16 @@
 `include "sbd_defs.vh"
 
-// Envelope cross-correlation R(d) over lags -1 .. 257 in five passes of 64
-// lags. In each pass ey(m) is broadcast to 64 MACs while ez shifts along
-// them, so MAC k accumulates ey(m) * ez(m - d0 - k) and ez counts as zero
-// past sample 2047. MAC k takes its last non-zero term at arrival 2047 + k, so
-// the MACs are read and cleared one a cycle from arrival 2049 on, while the
-// others keep accumulating. The read values go in lag order through the peak
-// tracker, which keeps the peak, its neighbours and the sum over all lags.
+// Envelope cross-correlation R(d) over lags -1 .. 257 in passes of MACS lags
+// (five passes of 64 in the block). In each pass ey(m) is broadcast to the
+// MACs while ez shifts along them, so MAC k accumulates ey(m) * ez(m - d0 - k)
+// and ez counts as zero past sample 2047. MAC k takes its last non-zero term
+// at arrival 2047 + k, so the MACs are read and cleared one a cycle from
+// arrival 2049 on, while the others keep accumulating. The read values go in
+// lag order through the peak tracker, which keeps the peak, its neighbours
+// and the sum over all lags.
 module sbd_xcorr #(
+    // Two or more, and the caller's passes must match
+    parameter MACS     = 64,
     parameter ACC_W    = 43,
     parameter LAG_W    = 10,
     parameter LIMB_W   = 26,
@@ -31,9 +34,10 @@ module sbd_xcorr #(
     output wire        [      SUM_HI_W-1:0] sum_high
 );
 
-  localparam integer MACS = 64;
-  localparam integer MAC_W = 6;
-  localparam integer PASS_W = 3;
+  localparam integer MAC_W = $clog2(MACS);
+  localparam integer LAGS = 259;
+  localparam integer PASSES = (LAGS + MACS - 1) / MACS;
+  localparam integer PASS_W = (PASSES > 1) ? $clog2(PASSES) : 1;
   localparam integer SAMPLE_W = `SBD_SAMPLE_W;
   localparam integer OBS_W = `SBD_OBS_W;
   localparam integer ENV_W = 16;
@@ -43,8 +47,11 @@ module sbd_xcorr #(
   localparam [ARRIVAL_W-1:0] READ_ARRIVAL = 2049;
   localparam signed [LAG_W-1:0] LAG_FIRST = -1;
   localparam signed [LAG_W-1:0] LAG_LAST = 257;
-  localparam [MAC_W-1:0] MAC_LAST = {MAC_W{1'b1}};
-  localparam [PASS_W-1:0] PASS_LAST = 3'd4;
+  localparam integer MAC_LAST_INDEX = MACS - 1;
+  localparam integer PASS_LAST_INDEX = PASSES - 1;
+  localparam [MAC_W-1:0] MAC_LAST = MAC_LAST_INDEX[MAC_W-1:0];
+  localparam [PASS_W-1:0] PASS_LAST = PASS_LAST_INDEX[PASS_W-1:0];
+  localparam [LAG_W-1:0] LAG_STRIDE = MACS[LAG_W-1:0];
 
   // Envelope rounding: ez = (|z|^2 + 2^14) >> 15, ey = (|y|^2 + 2^11) >> 12
   localparam integer ZSQ_W = 2 * SAMPLE_W;
@@ -225,7 +232,9 @@ module sbd_xcorr #(
   reg signed [LAG_W-1:0] scan_lag_reg;
   reg [ACC_W-1:0] scan_value_reg;
 
-  wire signed [LAG_W-1:0] read_lag = LAG_FIRST + $signed({1'b0, pass_reg, read_mac_reg});
+  wire [LAG_W-1:0] read_offset = {{(LAG_W - PASS_W) {1'b0}}, pass_reg} * LAG_STRIDE
+      + {{(LAG_W - MAC_W) {1'b0}}, read_mac_reg};
+  wire signed [LAG_W-1:0] read_lag = LAG_FIRST + $signed(read_offset);
 
   always @(posedge clk) begin
     if (!rst_n) begin
