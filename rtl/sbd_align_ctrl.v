@@ -86,7 +86,7 @@ module sbd_align_ctrl #(
 
   localparam integer INDEX_W = 15;
 
-  // Correlation passes of XCORR_MACS lags, each 2048 samples and one per MAC
+  // Correlation passes of XCORR_MACS lags, 2048 samples long plus one per MAC
   localparam integer LAGS = 259;
   localparam integer PASSES = (LAGS + XCORR_MACS - 1) / XCORR_MACS;
   localparam integer PASS_W = (PASSES > 1) ? $clog2(PASSES) : 1;
