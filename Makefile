@@ -82,10 +82,17 @@ PNR_UNIT.cfr_peak        = sbd_cfr_peak
 PNR_UNIT.cfr_alpha       = sbd_cfr_alpha
 PNR_UNIT.cfr_pulse       = sbd_cfr_pulse READERS 2 TAPS 64
 PNR_UNIT.cfr_subtract    = sbd_cfr_subtract GENS 2
+PNR_UNIT.align_ctrl      = sbd_align_ctrl
+PNR_UNIT.align_sums      = sbd_align_fit_sums
+PNR_UNIT.align_gain      = sbd_align_fit_gain
+PNR_UNIT.align_result    = sbd_align_fit_result
+PNR_UNIT.xcorr           = sbd_xcorr MACS 4
+PNR_UNIT.ram_sp          = sbd_ram_sp DEPTH 2731 WIDTH 96 ADDR_W 12
 PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_readback \
           solver_load rsqrt solver_vec regs corr_sums corr_tree corr_schedule stream divider \
           sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store act_lane \
-          tablegen_terms tablegen_norm tablegen_clamp cfr_peak cfr_alpha cfr_pulse cfr_subtract
+          tablegen_terms tablegen_norm tablegen_clamp cfr_peak cfr_alpha cfr_pulse cfr_subtract \
+          align_ctrl align_sums align_gain align_result xcorr ram_sp
 # Units with many ports per cell need a larger die to fit their pins
 PNR_UTIL.engine_regs     = 30
 PNR_UTIL.corr_readback   = 12
