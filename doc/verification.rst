@@ -210,11 +210,11 @@ check them at full size.
      - k-induction, depth 6
      - bank choice at the commit point for every lane, pending and late flags, writes only to the shadow bank
    * - ``cfr_search``
-     - BMC from reset, depth 52
-     - allocation, lowest free generator, offset and drops of stage 1 against a model up to a drop with all generators busy, with 2-bit samples and 3-bit thresholds
+     - k-induction, depth 4
+     - allocation, lowest free generator, offset and drops of both stages against a model from reset on, over every busy window, with 2-bit samples, 3-bit thresholds and helper invariants on the pipeline
    * - ``cfr_alloc``
      - PDR, unbounded
-     - lowest free generator, never a busy generator, block phase and busy windows of both stages, without the checks that need the datapath
+     - lowest free generator, never a busy generator, block phase and busy windows of both stages, without the checks that need the datapath and without helpers
    * - ``sequencer``
      - k-induction, depth 28
      - an iteration ends within 266 cycles of select and an initialise within 22, when the units answer within 4 cycles, the commit flags clear within 4, ``SETTLE`` and the hold-off are at most 3 and ``RETRY`` allows at most 2 tries

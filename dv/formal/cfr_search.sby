@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 52
+mode prove
+depth 4
 
 [engines]
-smtbmc bitwuzla
+smtbmc boolector
 
 [script]
 read_slang -I . --top fv_cfr_search sbd_cordic.v sbd_cfr_search.v fv_cfr_search.sv

@@ -26,6 +26,7 @@ module fv_cfr_search #(
   localparam int REUSE = 2 * `SBD_CFR_GEN_BLOCKS;
   localparam int POW_W = 2 * NARROW_W;
   localparam int HISTORY = 6 * LANES;
+  localparam int OLD = 2 * LANES;
 
   // Samples are sign-extended from NARROW_W bits
   logic [`SBD_BEAT_W-1:0] s1_data;
@@ -140,6 +141,24 @@ module fv_cfr_search #(
       end
     end
 
+    // Two more beats for the compare registers of the unit, oldest first
+    logic [POW_W-1:0] power_old[OLD];
+    logic [POW_W-1:0] power_log[OLD+HISTORY];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int k = 0; k < OLD; k++) power_old[k] <= '0;
+      end else begin
+        for (int k = 0; k < OLD - LANES; k++) power_old[k] <= power_old[k+LANES];
+        for (int lane = 0; lane < LANES; lane++) power_old[OLD-LANES+lane] <= power[lane];
+      end
+    end
+
+    always_comb begin
+      for (int k = 0; k < OLD; k++) power_log[k] = power_old[k];
+      for (int k = 0; k < HISTORY; k++) power_log[OLD+k] = power[k];
+    end
+
     // Four cycles after a block's first beat was at the input, power[] holds
     // the block at 6..11 with four samples either side.
     logic [1:0] qual_count;
@@ -244,8 +263,7 @@ module fv_cfr_search #(
       for (int g = 0; g < GENS; g++) model_busy[g] = since[g] != 6'(REUSE) && since[g] != 6'd0;
     end
 
-    // The busy counters and the allocation register against the model. With
-    // these and the start-up count the checks are inductive at 40 steps.
+    // The busy counters and the allocation register against the model
     wire [5:0] busy_count[GENS];
     wire [GENS-1:0] alloc_hit = dut.g_alloc[s].alloc_hit_reg;
 
@@ -267,22 +285,163 @@ module fv_cfr_search #(
     assign expect_alloc = is_due && due_on && due_pick && any_free;
     assign expect_drop = (is_due && due_on) ? due_qual - 2'(expect_alloc) : 2'd0;
 
-    // Checks, once the history holds real beats
-    logic settled;
-
-    assign settled = checking && age >= 7'(ALLOC_LAT + 2);
-
+    // Checks
     always_comb begin
-      if (settled && PICK_CHECKS) begin
+      if (checking && PICK_CHECKS) begin
         a_alloc : assert (alloc_valid[s] == expect_alloc);
         a_drop : assert (drop_inc[s] == expect_drop);
         if (alloc_valid[s]) a_offset : assert (alloc_offset[s] == due_pick_offset);
       end
-      if (settled && alloc_valid[s]) a_lowest_free : assert (alloc_gen[s] == lowest_free);
       if (checking) begin
+        if (alloc_valid[s]) a_lowest_free : assert (alloc_gen[s] == lowest_free);
         if (alloc_valid[s]) a_not_busy : assert (alloc_gen[s] < 3'(GENS) && free[alloc_gen[s]]);
         if (alloc_valid[s]) a_block_phase : assert (block_first);
         a_busy : assert (gen_busy[s*GENS+:GENS] == model_busy);
+      end
+    end
+
+    // Model view of each block L cycles after its first beat
+    logic [ALLOC_LAT:0] lag_valid;
+    logic [4:0] lag_user[ALLOC_LAT+1];
+
+    always_comb begin
+      for (int lag = 0; lag <= ALLOC_LAT; lag++) begin
+        lag_valid[lag] = 1'b0;
+        lag_user[lag] = '0;
+        if (lag >= 5) begin
+          lag_valid[lag] = due_enable[lag-1] && due_valid[lag-5];
+          lag_user[lag] = {due_count[lag-5], due_offset[lag-5]};
+        end
+      end
+    end
+
+    // Helper invariants. Every register between the stage input and the
+    // allocation is tied to the model, so an induction of a few steps closes.
+    if (PICK_CHECKS) begin : g_helper
+      localparam int PICK_DEPTH = s == 0 ? 3 : 4;
+      localparam int UNIT_POW_W = 2 * SAMPLE_W;
+
+      wire [2*LANES*UNIT_POW_W-1:0] square = dut.g_stage[s].square_reg;
+      wire [LANES*UNIT_POW_W-1:0] pow_now = dut.g_stage[s].pow_reg;
+      wire [LANES*UNIT_POW_W-1:0] pow_prev = dut.g_stage[s].pow_prev_reg;
+      wire [UNIT_POW_W-1:0] pow_prev2 = dut.g_stage[s].pow_prev2_reg;
+      wire [UNIT_POW_W-1:0] thr_sq = dut.g_stage[s].thr_sq_reg;
+      wire [4*LANES*4-1:0] gt = dut.g_stage[s].gt_reg;
+      wire [4*LANES-1:0] over = dut.g_stage[s].over_reg;
+      wire [2:0] span = dut.g_stage[s].span_reg;
+      wire [2:0] en = dut.g_stage[s].en_reg;
+      wire best_valid = dut.g_stage[s].best_valid_reg;
+      wire [BLOCK_SAMPLES-1:0] best = dut.g_stage[s].best_reg;
+      wire [1:0] best_count = dut.g_stage[s].best_count_reg;
+      wire [PICK_DEPTH-1:0] pick_valid_unit = dut.g_stage[s].pick_valid_reg;
+      wire [PICK_DEPTH*5-1:0] pick_user_unit = dut.g_stage[s].pick_user_reg;
+
+      always_comb begin
+        if (!first) begin
+          h_thr_sq : assert (thr_sq == UNIT_POW_W'(thr) * UNIT_POW_W'(thr));
+          h_pow_prev2 : assert (pow_prev2 == UNIT_POW_W'(power[HISTORY-3*LANES-1]));
+          h_best_valid : assert (best_valid == (lag_valid[7] || lag_valid[8]));
+          if (best_valid) begin
+            h_best : assert (best == BLOCK_SAMPLES'(1) << lag_user[lag_valid[7] ? 7 : 8][2:0]);
+            h_best_count : assert (best_count == lag_user[lag_valid[7] ? 7 : 8][4:3]);
+          end
+        end
+      end
+
+      // Powers
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+        always_comb begin
+          if (!first) begin
+            h_square : assert (square[2*lane*UNIT_POW_W+:UNIT_POW_W] + square[(2*lane+1)*UNIT_POW_W+:UNIT_POW_W]
+                               == UNIT_POW_W'(power[HISTORY-LANES+lane]));
+            h_pow : assert (pow_now[lane*UNIT_POW_W+:UNIT_POW_W] == UNIT_POW_W'(power[HISTORY-2*LANES+lane]));
+            h_pow_prev : assert (pow_prev[lane*UNIT_POW_W+:UNIT_POW_W] == UNIT_POW_W'(power[HISTORY-3*LANES+lane]));
+          end
+        end
+      end
+
+      // Compares over the last four beats, sample r at power_log[6+r]
+      for (genvar r = 0; r < 4 * LANES; r++) begin : g_sample
+        for (genvar d = 1; d <= 4; d++) begin : g_dist
+          always_comb begin
+            if (!first) h_gt : assert (gt[r*4+d-1] == (power_log[6+r] > power_log[6+r-d]));
+          end
+        end
+
+        always_comb begin
+          if (!first) h_over : assert (over[r] == (POW_W'(power_log[6+r]) > (2 * THR_W)'(thr * thr)));
+        end
+      end
+
+      for (genvar j = 0; j < 3; j++) begin : g_span
+        always_comb begin
+          if (!first) h_span : assert (span[j] == (power_log[11+3*j] > power_log[6+3*j]));
+        end
+      end
+
+      // Enables and picks
+      for (genvar k = 0; k < 3; k++) begin : g_en
+        always_comb begin
+          if (!first) h_en : assert (en[k] == (due_enable[2*k] || due_enable[2*k+1]));
+        end
+      end
+
+      for (genvar k = 0; k < ALLOC_LAT; k++) begin : g_due
+        always_comb begin
+          if (!first && due_enable[k]) h_due_enable : assert (due_block[k]);
+          if (!first && due_block[k]) h_due_block : assert (block_first == 1'(k % 2));
+          if (!first && due_block[k]) h_due_age : assert (age > 7'(k));
+          if (!first && age > 7'(k)) h_due_count : assert ((due_count[k] != 2'd0) == due_valid[k]);
+        end
+      end
+
+      for (genvar k = 0; k < PICK_DEPTH; k++) begin : g_pick
+        always_comb begin
+          if (!first) begin
+            h_pick_valid : assert (pick_valid_unit[k] == (lag_valid[8+2*k] || lag_valid[9+2*k]));
+            if (pick_valid_unit[k]) h_pick_user : assert (pick_user_unit[k*5+:5] == lag_user[lag_valid[8+2*k] ? 8+2*k : 9+2*k]);
+          end
+        end
+      end
+    end
+  end
+
+  // CORDIC and rounding pipeline. A stage 2 block is one cycle further from
+  // its first beat than a stage 1 block at the same position. Only blocks
+  // that start in a block_first cycle are due, so the two never both are.
+  if (PICK_CHECKS) begin : g_pipe_helper
+    localparam int DEPTH = `SBD_CORDIC_ITER + 3;
+    localparam int SIDE_W = 6;
+    localparam int OUT_LAG = ALLOC_LAT - 4;
+
+    wire [DEPTH-1:0] cordic_valid = dut.u_cordic.valid_reg;
+    wire [DEPTH*SIDE_W-1:0] cordic_side = dut.u_cordic.side_reg;
+
+    function automatic logic [5:0] expect_side(input int stage1_lag);
+      if (g_model[1].lag_valid[stage1_lag+1]) return {g_model[1].lag_user[stage1_lag+1], 1'b1};
+      return {g_model[0].lag_user[stage1_lag], 1'b0};
+    endfunction
+
+    for (genvar p = 0; p < DEPTH; p++) begin : g_cordic
+      always_comb begin
+        if (!first) begin
+          h_cordic_valid : assert (cordic_valid[p] == (g_model[0].lag_valid[OUT_LAG-DEPTH+1+p]
+                                                       || g_model[1].lag_valid[OUT_LAG-DEPTH+2+p]));
+          if (cordic_valid[p]) h_cordic_side : assert (cordic_side[p*SIDE_W+:SIDE_W] == expect_side(OUT_LAG - DEPTH + 1 + p));
+        end
+      end
+    end
+
+    always_comb begin
+      if (!first) begin
+        h_prod_valid : assert (dut.prod_valid_reg == (g_model[0].lag_valid[ALLOC_LAT-3] || g_model[1].lag_valid[ALLOC_LAT-2]));
+        if (dut.prod_valid_reg) h_prod_side : assert ({dut.prod_user_reg, dut.prod_sel_reg} == expect_side(ALLOC_LAT - 3));
+
+        h_round_valid : assert (dut.round_valid_reg == (g_model[0].lag_valid[ALLOC_LAT-2] || g_model[1].lag_valid[ALLOC_LAT-1]));
+        if (dut.round_valid_reg) h_round_side : assert ({dut.round_user_reg, dut.round_sel_reg} == expect_side(ALLOC_LAT - 2));
+
+        h_pad_valid : assert (dut.pad_valid_reg == g_model[0].lag_valid[ALLOC_LAT-1]);
+        if (dut.pad_valid_reg) h_pad_user : assert (dut.pad_user_reg == g_model[0].lag_user[ALLOC_LAT-1]);
       end
     end
   end
