@@ -4,7 +4,9 @@
 // Current and previous coefficient vectors of every chain, reset to the
 // identity postdistorter. A commit moves the pending vector in and keeps the
 // old one for a rollback, which copies it back.
-module sbd_coef_store (
+module sbd_coef_store #(
+    parameter CHAINS = `SBD_CHAINS
+) (
     input wire clk,
     input wire rst_n,
     input wire [`SBD_CHAIN_SEL_W-1:0] chain,
@@ -21,7 +23,7 @@ module sbd_coef_store (
     output wire [`SBD_COEF_W-1:0] mem_rd_data
 );
 
-  localparam CH = `SBD_CHAINS;
+  localparam CH = CHAINS;
   localparam VEC_W = `SBD_COEF_VEC_W;
   localparam COEF_W = `SBD_COEF_W;
   localparam [COEF_W-1:0] ONE = 1 << `SBD_COEF_FRAC;
