@@ -144,13 +144,18 @@ APB
 ---
 
 The APB4 slave answers every transfer with zero wait states: ``pready`` is
-high in the access phase of every transfer, except in reset, and a transfer
-whose setup phase is in the first cycle after reset completes normally. Read
-data is taken in the setup phase, and ``prdata`` is zero in the access phase
-of a write. A write takes effect at the rising edge
-that ends its access phase. If that access phase is in cycle ``C``, the new
-value is seen by the logic from cycle ``C + 1``. This is called a write at
-``C`` below.
+high in the access phase of every transfer, except in reset. Read data is
+taken in the setup phase, and ``prdata`` is zero in the access phase of a
+write. A write takes effect at the rising edge that ends its access phase. If
+that access phase is in cycle ``C``, the new value is seen by the logic from
+cycle ``C + 1``. This is called a write at ``C`` below.
+
+A transfer whose setup phase is in the last cycle of reset has its access
+phase in the first cycle after reset. It completes there with ``pready``
+high and takes effect like any other transfer, and so does a transfer whose
+setup phase is in the first cycle after reset. Note that the read data of
+the first kind is taken in the reset cycle, so it is the reset value only
+when ``rst_n`` has been low for at least two cycles.
 
 A transfer answers ``pslverr`` and changes nothing when:
 
@@ -471,34 +476,43 @@ readable after a stop has discarded them, until the next solve.
    * - Memory
      - Contents
      - Words per item
+     - Words
      - Access
    * - 0
-     - ``z`` (or ``x``) capture buffer
+     - ``z`` (or ``x``) capture buffer, 2,731 items
      - 3
+     - 8,193
      - read while the engine is idle
    * - 1
-     - ``y`` capture buffer
+     - ``y`` capture buffer, 2,731 items
      - 3
+     - 8,193
      - read while the engine is idle
    * - 2
-     - Accumulators in the correlation engine readback order
+     - Accumulators in the correlation engine readback order, 326 items
+       (``A``, ``b``, ``Ee`` and ``Ez``)
      - 6
+     - 1,956
      - read while the engine is idle
    * - 3
-     - Current coefficients of the chain
+     - Current coefficients of the chain, 24 items
      - 2
+     - 48
      - read and write, write refused while an iteration owns the chain
    * - 4
-     - Previous coefficients of the chain
+     - Previous coefficients of the chain, 24 items
      - 2
+     - 48
      - read
    * - 5
-     - Pending coefficients
+     - Pending coefficients, 24 items
      - 2
+     - 48
      - read while the engine is idle
    * - 6
-     - Solver solution, ``dc`` then ``x0``
+     - Solver solution, ``dc`` then ``x0``, 48 items
      - 2
+     - 96
      - read while the engine is idle
 
 The step field of ``SEQ_STATUS`` reads 0 (idle), 1 (select), 2 (capture),
@@ -516,7 +530,8 @@ dropped (``GAIN_LIMIT`` = 0x10000 writes 0):
   and ``GAIN_LIMIT`` above 32767 or while an iteration owns its chain;
 - ``SEQ_CMD`` with start or initialise while the engine is busy, or with
   both bits at once;
-- ``MEM_DATA`` with a memory number above 6, a read of memories 0, 1, 2, 5
+- ``MEM_DATA`` with a memory number above 6, a word index at or past the
+  end of the memory (the Words column above), a read of memories 0, 1, 2, 5
   or 6 while the engine is busy, and a write to any memory other than the
   current coefficients, or to them while an iteration owns the chain;
 - a shadow-table write, ``ACT_TAPS`` write or shift change for a chain that
@@ -524,16 +539,22 @@ dropped (``GAIN_LIMIT`` = 0x10000 writes 0):
   and decide steps.
 
 Only accepted ``MEM_DATA`` accesses step the address. A stop request is
-ignored during initialise. A software commit for the chain under capture is
-held, with its point and lane, until the capture has ended, and counts as
-pending meanwhile. If its point has passed by then, it is taken as a late
-commit. A capture starts only when the chain has had no commit pending for
-16 cycles. A ``RETRY`` count of zero gives one try.
+ignored during initialise. A stop written while the engine is idle is
+accepted and has no effect: the stop pending bit stays clear, no status or
+interrupt bit changes, and the next start runs a normal iteration. A
+software commit for the chain under capture is held, with its point and
+lane, until the capture has ended, and counts as pending meanwhile. If its
+point has passed by then, it is taken as a late commit. A capture starts
+only when the chain has had no commit pending for 16 cycles. A ``RETRY``
+count of zero gives one try.
 
-An iteration that ends early, by a skipped capture, a failed alignment or a
-pivot failure, raises its status bit but not ``ITER_DONE``, and leaves
-``ITER_CYCLES`` as it was. A failed verify capture or alignment rolls the
-commit back, raising ``ROLLBACK`` and ``ITER_DONE``.
+An iteration that ends early, by a skipped main capture, a failed
+alignment of the main capture or a pivot failure, raises its status bit but
+not ``ITER_DONE``, and leaves ``ITER_CYCLES`` as it was. A failed verify
+capture or alignment rolls the commit back, raising ``ROLLBACK`` and
+``ITER_DONE``. A verify capture that is still discarded after its last try
+also marks the chain skipped, as a main capture would. It raises
+``SKIPPED`` and sets the bit of the chain in ``SEQ_STATUS[19:16]``.
 
 Interrupt
 ~~~~~~~~~
@@ -688,6 +709,10 @@ table read, and ``ACT_STATUS[1]`` reads as clear from cycle ``n + 4``, where
 changes in cycle ``n + 1``. A ``COMMIT`` write while a commit of the chain is
 pending, or with lane 3, answers ``pslverr``. A point 2^31 or more beats
 ahead counts as earlier, so it is taken at once as a late commit.
+
+``COMMIT_BEAT`` can be written while a commit of the chain is pending. The
+pending commit keeps the point it was requested with, and the new value is
+used by the next ``COMMIT`` write.
 
 Reset
 -----

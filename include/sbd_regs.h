@@ -230,4 +230,10 @@
 #define SBD_MEM_PENDING            5u
 #define SBD_MEM_SOLUTION           6u
 
+/* Memory sizes in MEM_DATA words */
+#define SBD_MEM_CAPTURE_WORDS      8193u
+#define SBD_MEM_ACC_WORDS          1956u
+#define SBD_MEM_COEF_WORDS         48u
+#define SBD_MEM_SOLUTION_WORDS     96u
+
 #endif /* SBD_REGS_H */
