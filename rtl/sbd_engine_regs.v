@@ -130,6 +130,13 @@ module sbd_engine_regs (
   localparam [`SBD_SEQ_MODE_W-1:0] MODE_BAD = 2'd3;
   localparam [SEL_W-1:0] MEM_LAST = `SBD_MEM_SOLUTION;
   localparam [ITEM_W-1:0] COEF_ITEMS = `SBD_COEFS;
+
+  // Memory sizes in words, the accumulators ending with Ez
+  localparam [WORD_W-1:0] CAP_WORDS = 3 * `SBD_CAP_BEATS;
+  localparam [WORD_W-1:0] ACC_WORDS = 6 * (`SBD_ACC_X + 1);
+  localparam [WORD_W-1:0] COEF_WORDS = 2 * `SBD_COEFS;
+  localparam [WORD_W-1:0] SOL_WORDS = 4 * `SBD_COEFS;
+
   localparam [16:0] THIRD = 17'd43691;
   localparam THIRD_SHIFT = 17;
   localparam THIRD_PROD_W = 32;
@@ -337,17 +344,34 @@ module sbd_engine_regs (
   };
 
   reg [WPART_W-1:0] last_part;
+  reg [WORD_W-1:0] mem_words;
   reg [ITEM_W-1:0] item_next;
   reg [WPART_W-1:0] part_next;
   reg [SEL_W-1:0] sel_next;
 
+  // Item size and memory size
   always @* begin
     case (mem_sel_reg)
-      `SBD_MEM_Z, `SBD_MEM_Y: last_part = 3'd2;
-      `SBD_MEM_ACC:           last_part = 3'd5;
-      default:                last_part = 3'd1;
+      `SBD_MEM_Z, `SBD_MEM_Y: begin
+        last_part = 3'd2;
+        mem_words = CAP_WORDS;
+      end
+      `SBD_MEM_ACC: begin
+        last_part = 3'd5;
+        mem_words = ACC_WORDS;
+      end
+      `SBD_MEM_SOLUTION: begin
+        last_part = 3'd1;
+        mem_words = SOL_WORDS;
+      end
+      default: begin
+        last_part = 3'd1;
+        mem_words = COEF_WORDS;
+      end
     endcase
   end
+
+  wire past_end = mem_word_reg >= mem_words;
 
   wire mem_step = (wr_en | rd_en) && access_reg == R_MEM_DATA;
 
@@ -468,8 +492,8 @@ module sbd_engine_regs (
             owned[access_chain]);
       end
       R_MEM_DATA: begin
-        rule_err = mem_sel_reg > MEM_LAST || (!idle_memory && busy) || (access_write &&
-            (mem_sel_reg != `SBD_MEM_COEF || !coef_item || owned[mem_chain_reg]));
+        rule_err = mem_sel_reg > MEM_LAST || past_end || (!idle_memory && busy) ||
+            (access_write && (mem_sel_reg != `SBD_MEM_COEF || owned[mem_chain_reg]));
       end
       default:       rule_err = 1'b0;
     endcase

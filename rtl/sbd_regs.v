@@ -188,9 +188,22 @@ module sbd_regs (
   reg              engine_sel_reg;
   reg [DATA_W-1:0] read_value;
 
+  // A setup phase is taken in reset too, so that a transfer whose setup
+  // phase is the last reset cycle completes in the first cycle after it.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      access_reg        <= 1'b0;
+    access_reg <= setup;
+    if (setup) begin
+      write_reg         <= s_apb_pwrite;
+      strobe_ok_reg     <= s_apb_pstrb == {STRB_W{1'b1}};
+      mapped_reg        <= mapped;
+      global_sel_reg    <= global_sel;
+      chain_sel_reg     <= chain_sel;
+      chain_reg_sel_reg <= chain_reg_sel;
+      wdata_reg         <= s_apb_pwdata;
+      rdata_reg         <= s_apb_pwrite ? {DATA_W{1'b0}} : read_value;
+      addr_reg          <= word_addr;
+      engine_sel_reg    <= engine_hit;
+    end else if (!rst_n) begin
       write_reg         <= 1'b0;
       strobe_ok_reg     <= 1'b0;
       mapped_reg        <= 1'b0;
@@ -201,27 +214,13 @@ module sbd_regs (
       rdata_reg         <= {DATA_W{1'b0}};
       addr_reg          <= {ADDR_W{1'b0}};
       engine_sel_reg    <= 1'b0;
-    end else begin
-      access_reg <= setup;
-      if (setup) begin
-        write_reg         <= s_apb_pwrite;
-        strobe_ok_reg     <= s_apb_pstrb == {STRB_W{1'b1}};
-        mapped_reg        <= mapped;
-        global_sel_reg    <= global_sel;
-        chain_sel_reg     <= chain_sel;
-        chain_reg_sel_reg <= chain_reg_sel;
-        wdata_reg         <= s_apb_pwdata;
-        rdata_reg         <= s_apb_pwrite ? {DATA_W{1'b0}} : read_value;
-        addr_reg          <= word_addr;
-        engine_sel_reg    <= engine_hit;
-      end
     end
   end
 
   // Access phase checks
   wire [CH-1:0] chain_rule_err;
   wire [CH-1:0] pulse_locked;
-  wire access = access_reg & s_apb_psel & s_apb_penable;
+  wire access = rst_n & access_reg & s_apb_psel & s_apb_penable;
   wire tbl_err;
   wire pulse_err;
 
@@ -239,7 +238,7 @@ module sbd_regs (
   assign engine_rd_en        = access & ~write_reg & ~err & engine_sel_reg;
 
   assign s_apb_pready        = rst_n;
-  assign s_apb_pslverr       = access_reg & err;
+  assign s_apb_pslverr       = rst_n & access_reg & err;
   // Refusal is decided in the access phase, after the read data was taken
   assign s_apb_prdata        = s_apb_pslverr ? {DATA_W{1'b0}} : rdata_reg;
 
@@ -415,7 +414,7 @@ module sbd_regs (
     read_value = {DATA_W{1'b0}};
     case (1'b1)
       global_sel[G_ID]:         read_value = `SBD_BLOCK_ID;
-      global_sel[G_BEAT_COUNT]: read_value = beat_count;
+      global_sel[G_BEAT_COUNT]: read_value = rst_n ? beat_count : {DATA_W{1'b0}};
       global_sel[G_IRQ_STATUS]: read_value[IRQ_W-1:0] = irq_status_reg;
       global_sel[G_IRQ_ENABLE]: read_value[IRQ_W-1:0] = irq_enable_reg;
       global_sel[G_TBL_ADDR]: begin

@@ -399,8 +399,10 @@ class _Segment:
 
         for index, cmd in self.cmds:
             kind, C, addr = cmd[0], cmd[1] - self.start, cmd[2] & 0xFFFC
-            if C < 1 or C >= L:
+            if C < 0 or C >= L:
                 raise ModelError(f"command {cmd} is not inside a segment")
+            # A setup phase in the last reset cycle reads the state after reset
+            setup = max(C - 1, 0)
             write = kind == "W"
             data = int(cmd[3]) & MAX32 if write else 0
             strb = (cmd[4] if len(cmd) > 4 else 0xF) if write else 0xF
@@ -416,10 +418,10 @@ class _Segment:
                 if off == REG_ID:
                     ok, rdata = not write, BLOCK_ID
                 elif off == REG_BEAT_COUNT:
-                    ok, rdata = not write, (C - 1) & MAX32
+                    ok, rdata = not write, setup
                 elif off == REG_IRQ_STATUS:
                     if not write:
-                        deferred.append((index, "status", None, C - 1))
+                        deferred.append((index, "status", None, setup))
                     elif strb == 0xF:
                         irq_clr.append((C, data & IRQ_MASK))
                 elif off == REG_IRQ_ENABLE:
@@ -528,7 +530,7 @@ class _Segment:
                     name = {REG_CFR_DROP1: "drop1", REG_CFR_DROP2: "drop2",
                             REG_CFR_RESID: "resid"}[off]
                     if not write:
-                        deferred.append((index, name, chain, C - 1))
+                        deferred.append((index, name, chain, setup))
                     elif strb == 0xF:
                         c["clr_" + name].append(C)
                 elif off == REG_ACT_CTRL:
@@ -557,7 +559,7 @@ class _Segment:
                             r["loaded"] = [False, False]
                 elif off == REG_ACT_STATUS:
                     ok = not write
-                    rdata = (active(chain, C - 1) | (pending(chain, C - 1) << 1)
+                    rdata = (active(chain, setup) | (pending(chain, setup) << 1)
                              | (r["loaded"][0] << 2) | (r["loaded"][1] << 3))
                 elif off == REG_COMMIT_BEAT:
                     rdata = r["commit_beat"]
@@ -818,6 +820,7 @@ class SbdModel:
         bounds = []
         seg_start = 0
         seg_cmds = []
+        reset_length = None
         for index, cmd in enumerate(cmds):
             if last is not None and cmd[1] < last:
                 raise ValueError("commands must be sorted by cycle")
@@ -826,7 +829,11 @@ class SbdModel:
                 bounds.append((seg_start, cmd[1], seg_cmds))
                 seg_start = cmd[1] + cmd[2]
                 seg_cmds = []
+                reset_length = cmd[2]
             else:
+                # A one-cycle reset leaves the registers as they were in its cycle
+                if cmd[0] == "R" and cmd[1] == seg_start and reset_length == 1:
+                    raise ModelError(f"read {cmd} has its setup phase in a one-cycle reset")
                 if seg_cmds and cmd[1] - seg_cmds[-1][1][1] < 2:
                     raise ValueError("APB commands must be at least 2 cycles apart")
                 seg_cmds.append((index, cmd))
