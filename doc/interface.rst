@@ -551,8 +551,10 @@ count of zero gives one try.
 An iteration that ends early, by a skipped main capture, a failed
 alignment of the main capture or a pivot failure, raises its status bit but
 not ``ITER_DONE``, and leaves ``ITER_CYCLES`` as it was. A failed verify
-capture or alignment rolls the commit back, raising ``ROLLBACK`` and
-``ITER_DONE``. A verify capture that is still discarded after its last try
+capture or alignment ends the iteration with ``ROLLBACK`` and ``ITER_DONE``.
+After the commit this rolls the new tables back. Before the commit nothing
+has been swapped, so the tables in use stay and only the pending
+coefficients are dropped. A verify capture that is still discarded after its last try
 also marks the chain skipped, as a main capture would. It raises
 ``SKIPPED`` and sets the bit of the chain in ``SEQ_STATUS[19:16]``.
 
