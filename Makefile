@@ -49,8 +49,9 @@ synth:
 # Layout, one unit after the other. A unit is a top module and its parameter
 # overrides, and each stays below about 40,000 cells. Modules above that size
 # with no parameter that shrinks them (the actuator lane, CFR search and
-# cancellation, alignment, table generator, correlator operands, solver passes
-# and every container above them) are covered by their sub-units only.
+# cancellation, alignment, table generator and every container above them)
+# are covered by their sub-units only. The correlator operands and the core
+# of the solver passes are laid out with fewer lanes, columns or entries.
 PNR_UNIT.cordic          = sbd_cordic
 PNR_UNIT.sequencer       = sbd_sequencer
 PNR_UNIT.solver_ctrl     = sbd_solver_ctrl
@@ -74,9 +75,16 @@ PNR_UNIT.corr_basis      = sbd_corr_basis
 PNR_UNIT.solver_update   = sbd_solver_update
 PNR_UNIT.cfr_gen         = sbd_cfr_gen
 PNR_UNIT.coef_store      = sbd_coef_store
+PNR_UNIT.corr_operands   = sbd_corr_operands LANES 4 COLUMNS 8 SLOTS 8 ENTRY_W 3
+PNR_UNIT.pass_core       = sbd_solver_pass_core N 8
+PNR_UNIT.pass_scale      = sbd_solver_pass_scale
+PNR_UNIT.pass_mul        = sbd_solver_pass_mul
+PNR_UNIT.pass_sum        = sbd_solver_pass_sum
+PNR_UNIT.refine_ctrl     = sbd_solver_refine_ctrl
 PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_readback \
           solver_load rsqrt solver_vec regs corr_sums corr_tree corr_schedule stream divider \
-          sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store
+          sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store \
+          corr_operands pass_core pass_scale pass_mul pass_sum refine_ctrl
 # Units with many ports per cell need a larger die to fit their pins
 PNR_UTIL.engine_regs     = 30
 PNR_UTIL.corr_readback   = 12

@@ -40,7 +40,12 @@ rtl/sbd_solver_mac.v
 rtl/sbd_solver_ctrl.v
 rtl/sbd_solver_vec.v
 rtl/sbd_solver_update.v
+rtl/sbd_solver_pass_scale.v
+rtl/sbd_solver_pass_mul.v
+rtl/sbd_solver_pass_sum.v
+rtl/sbd_solver_pass_core.v
 rtl/sbd_solver_pass.v
+rtl/sbd_solver_refine_ctrl.v
 rtl/sbd_solver_refine.v
 rtl/sbd_solver.v
 rtl/sbd_sqrt_rom.v
