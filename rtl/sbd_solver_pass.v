@@ -1,10 +1,10 @@
-// Vector passes of the refinement. A pass streams the 24 entries through one
+// Vector passes of the refinement. A pass streams the N entries through one
 // pipeline: operands and their scaling, four products, the alignment of the
 // increments, the sums with write-back, and the normalisation of r or dc into
-// the vector file, while it accumulates one real inner product. The vectors
-// x, p and r and their exponents live here, and the sequencer picks the pass
-// and supplies the scalars alpha and beta. The storage and control are in
-// the core, and the datapath is split into scaling, product and sum units.
+// the vector file, while it accumulates one real inner product. The core
+// holds the vectors x, p and r, their exponents and the stage control, and
+// the scaling, product and sum units form the datapath. The sequencer picks
+// the pass and supplies the scalars alpha and beta.
 module sbd_solver_pass #(
     parameter N       = 24,
     parameter VEC_W   = 28,

@@ -283,18 +283,18 @@ module sbd_solver_pass_core #(
   );
 
   // Operands of the scaling units and the products
-  assign diff    = pass_op == P_DIFF;
-  assign r_old_i = r_ram_data[RW-1:0];
-  assign r_old_q = r_ram_data[2*RW-1:RW];
-  assign x_op_i  = x_i_reg[index_op];
-  assign x_op_q  = x_q_reg[index_op];
-  assign z_op_i  = file_zero[index_op] ? {VEC_W{1'b0}} : file_i[index_op];
-  assign z_op_q  = file_zero[index_op] ? {VEC_W{1'b0}} : file_q[index_op];
+  assign diff     = pass_op == P_DIFF;
+  assign r_old_i  = r_ram_data[RW-1:0];
+  assign r_old_q  = r_ram_data[2*RW-1:RW];
+  assign x_op_i   = x_i_reg[index_op];
+  assign x_op_q   = x_q_reg[index_op];
+  assign z_op_i   = file_zero[index_op] ? {VEC_W{1'b0}} : file_i[index_op];
+  assign z_op_q   = file_zero[index_op] ? {VEC_W{1'b0}} : file_q[index_op];
   assign mul_pass = pass_reg[S_MUL];
-  assign p_mul_i = p_i_reg[index_reg[S_MUL]];
-  assign p_mul_q = p_q_reg[index_reg[S_MUL]];
-  assign x_old_i = x_i_reg[index_reg[S_SUM]];
-  assign x_old_q = x_q_reg[index_reg[S_SUM]];
+  assign p_mul_i  = p_i_reg[index_reg[S_MUL]];
+  assign p_mul_q  = p_q_reg[index_reg[S_MUL]];
+  assign x_old_i  = x_i_reg[index_reg[S_SUM]];
+  assign x_old_q  = x_q_reg[index_reg[S_SUM]];
 
   // Alignment amounts, constant through a pass
   wire signed [SE_W-1:0] frac_exp = {6'd0, frac};
@@ -315,11 +315,11 @@ module sbd_solver_pass_core #(
     term_z_shift_reg <= z_exp_reg - dir_exp_reg + S_GUARD;
     term_p_shift_reg <= beta_e + p_exp_reg - dir_exp_reg + S_GUARD;
   end
-  assign inc_x_shift   = inc_x_shift_reg;
-  assign inc_r_shift   = inc_r_shift_reg;
-  assign term_z_shift  = term_z_shift_reg;
-  assign term_p_shift  = term_p_shift_reg;
 
+  assign inc_x_shift  = inc_x_shift_reg;
+  assign inc_r_shift  = inc_r_shift_reg;
+  assign term_z_shift = term_z_shift_reg;
+  assign term_p_shift = term_p_shift_reg;
 
   // Write-back, x0 goes into x in the copy pass
   assign r_ram_wr      = stage_is(S_WRITE, P_UPDATE);

@@ -144,7 +144,7 @@ module sbd_solver_refine_ctrl #(
   reg [PW-1:0] sq_m_reg;
   reg signed [SE_W-1:0] sq_e_reg;
 
-  assign active     = state_reg != ST_IDLE;
+  assign active = state_reg != ST_IDLE;
 
   // Pass control
   assign issuing    = state_reg == ST_PASS && drain_reg == 5'd0;
