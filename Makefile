@@ -47,10 +47,11 @@ synth:
 	grep -q "^worst slack max" $(SYN_DIR)/sta.txt
 
 # Layout, one unit after the other. A unit is a top module and its parameter
-# overrides, and each stays below about 40,000 cells. Modules above that size
-# with no parameter that shrinks them (the actuator lane, CFR search and
-# cancellation, alignment, table generator, correlator operands, solver passes
-# and every container above them) are covered by their sub-units only.
+# overrides, and each stays below about 40,000 cells. A module past that size
+# is laid out with fewer chains, lanes, tables, taps, generators or entries,
+# or through the sub-modules it is built from. Containers (the chain,
+# actuator, CFR search and cancellation, capture, alignment, correlator,
+# solver, table generator and engine) are covered by their sub-units only.
 PNR_UNIT.cordic          = sbd_cordic USER_W 5
 PNR_UNIT.sequencer       = sbd_sequencer
 PNR_UNIT.solver_ctrl     = sbd_solver_ctrl
@@ -88,11 +89,18 @@ PNR_UNIT.align_gain      = sbd_align_fit_gain
 PNR_UNIT.align_result    = sbd_align_fit_result
 PNR_UNIT.xcorr           = sbd_xcorr MACS 4
 PNR_UNIT.ram_sp          = sbd_ram_sp DEPTH 2731 WIDTH 96 ADDR_W 12
+PNR_UNIT.corr_operands   = sbd_corr_operands LANES 4 COLUMNS 8 SLOTS 8 ENTRY_W 3
+PNR_UNIT.pass_core       = sbd_solver_pass_core N 8
+PNR_UNIT.pass_scale      = sbd_solver_pass_scale
+PNR_UNIT.pass_mul        = sbd_solver_pass_mul
+PNR_UNIT.pass_sum        = sbd_solver_pass_sum
+PNR_UNIT.refine_ctrl     = sbd_solver_refine_ctrl
 PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_readback \
           solver_load rsqrt solver_vec regs corr_sums corr_tree corr_schedule stream divider \
           sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store act_lane \
           tablegen_terms tablegen_norm tablegen_clamp cfr_peak cfr_alpha cfr_pulse cfr_subtract \
-          align_ctrl align_sums align_gain align_result xcorr ram_sp
+          align_ctrl align_sums align_gain align_result xcorr ram_sp \
+          corr_operands pass_core pass_scale pass_mul pass_sum refine_ctrl
 # Units with many ports per cell need a larger die to fit their pins
 PNR_UTIL.engine_regs     = 30
 PNR_UTIL.corr_readback   = 12
