@@ -286,15 +286,34 @@ rest, with ``m_0 = 0``.
 Unit interfaces
 ---------------
 
-The chain is ``sbd_chain``, with ``sbd_cfr_search`` (both stages and the
-shared CORDIC), ``sbd_cfr_cancel`` (both stages, the delay lines and the pulse
-RAM) and ``sbd_actuator``. ``sbd_regs`` holds the APB slave, the registers and
-counters, and ``sbd_dpd`` is the top. Signals below are per chain.
+``sbd_dpd`` is the top. It holds the beat counter, the four chains, the
+adaptation engine and the register block, and merges the table writes and
+commits of the engine with those of software. The transmit side is built
+from the modules below, indented under the module that instantiates them.
+The engine units are listed in the document "Seablite-DPD adaptation
+engine", section Units.
 
-The actuator holds one ``sbd_act_lane`` per lane. The lane parameters
-``TABLES`` and ``TAPS`` default to the eight tables and four memory taps of
-the chain. Smaller values (an even number of tables, two taps) give a smaller
-lane that is only built to be laid out on its own.
+.. code-block:: text
+
+   sbd_dpd                 top, beat counter, stream handshakes
+     sbd_regs              APB slave, interrupt, engine register port
+       sbd_regs_chain      settings, counters, commit hold, CFR bound (x4)
+     sbd_chain             input register, CFR stages, actuator (x4)
+       sbd_cfr_search      allocation and busy counters of both stages
+         sbd_cfr_peak      peak search of one stage (x2)
+         sbd_cordic        excess over the threshold, shared by the stages
+         sbd_cfr_alpha     gain multiply and rounding to alpha
+       sbd_cfr_cancel      delay pointers, allocation to the generators
+         sbd_cfr_pulse     pulse RAM in flops, software and generator ports
+         sbd_cfr_gen       one pulse generator (x6 per stage)
+         sbd_cfr_subtract  delay RAM, pulse sum and subtraction (x2)
+           sbd_ram_1r1w    delay RAM of one stage
+       sbd_actuator        bank choice, beat history, table write decode
+         sbd_act_lane      index, interpolation, tap sums, products (x3)
+           sbd_ram_1r1w    one table (x8)
+     sbd_engine            adaptation engine
+
+Signals below are per chain.
 
 Search to cancellation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -307,6 +326,28 @@ starts the generator so that tap 0 meets sample ``6j + offset - 64``. The
 search unit also drives the busy flags of the twelve generators, which the
 registers use for the pulse write rule, and the drop increments of each
 block.
+
+Inside the CFR units
+~~~~~~~~~~~~~~~~~~~~
+
+In the search, each ``sbd_cfr_peak`` hands its pick to the CORDIC with a
+5-bit side band that carries the offset in the block and the number of
+qualified samples (0 to 3). ``sbd_cfr_alpha`` returns ``alpha`` and the side
+band of both stages, and ``sbd_cfr_search`` allocates the generator and
+counts the drops from them.
+
+``PICK_DEPTH`` of ``sbd_cfr_peak`` is not a size parameter. It is the length
+of the queue in front of the shared CORDIC, 3 for stage 1 and 4 for stage 2,
+so that stage 1 issues in cycle ``t0 + 13`` and stage 2 in ``t0 + 14`` and the
+two stages take alternate cycles on the CORDIC. ``sbd_cfr_alpha`` then holds
+the stage 1 result for one cycle, and both stages allocate in cycle
+``t0 + 36``. Other values move the allocation.
+
+In the cancellation, every generator reads one word of each of the three
+phase banks of ``sbd_cfr_pulse`` per cycle, where word ``w`` of bank ``b``
+holds tap ``3w + b``. It passes its six products (I and Q of three lanes,
+35 bits each) to the ``sbd_cfr_subtract`` of its stage. Both stages share the
+delay write pointer and fill count kept in ``sbd_cfr_cancel``.
 
 Actuator to registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -324,6 +365,43 @@ RAM wrappers
 ``SBD_ASAP7_MACROS`` defined they map arrays over 4,096 bits to the ASAP7
 fakeregfile and fakeram7 macros, and smaller arrays stay flops. The testbench
 has its own models of the macros for that build.
+
+Size parameters
+~~~~~~~~~~~~~~~
+
+A few modules take size parameters, so that a reduced copy can be laid out
+as a unit of its own where the full module is too large for one layout run.
+The defaults are the sizes of the chain, and the parent modules leave them
+at their defaults. Only the defaults are simulated and shipped, so a
+reduced unit is evidence of area and timing only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameter
+     - Default
+     - Sets
+   * - ``sbd_act_lane``
+     - ``TABLES``
+     - 8
+     - tables of the lane, an even number up to eight
+   * - ``sbd_act_lane``
+     - ``TAPS``
+     - 4
+     - memory taps, four or two
+   * - ``sbd_cfr_pulse``
+     - ``READERS``
+     - 12
+     - generator read ports, both stages together
+   * - ``sbd_cfr_pulse``
+     - ``TAPS``
+     - 128
+     - pulse words
+   * - ``sbd_cfr_subtract``
+     - ``GENS``
+     - 6
+     - generators summed, an even number up to six
 
 Adaptation engine
 -----------------

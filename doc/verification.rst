@@ -28,6 +28,8 @@ Checkers
      - one allocation per stage and block, never a busy generator, busy window, enable per block, busy counters and start-up count
    * - ``sbd_sequencer_step_checker``
      - every state is left in the cycle after its unit answers or its commit flag clears, and timed states keep to their timer
+   * - ``sbd_sequencer_checker``
+     - step order, one owned chain, engine commits only for the owned chain in commit, decide or initialise, engine table writes only to the owned chain and not while its swap is pending, verify after only once the swap has passed
    * - ``sbd_ownership_checker``
      - one writer per chain table, no software commit out of a capture window, no swap during a capture, writes to engine-owned resources refused and without effect
    * - ``sbd_cfr_cancel_checker``
@@ -532,6 +534,10 @@ Gate level
 Two checks run synthesized netlists. They sit outside CI because they need
 the OpenROAD flow, and ``make gates-synth`` builds their netlists first with
 the project configuration, stopping after Yosys (``build/gates/syn``).
+
+Every simulation, proof and gate-level check runs the modules at their
+default sizes. The reduced units of the layout (design description, section
+Size parameters) are built for synthesis and layout only.
 
 Reset from X
 ~~~~~~~~~~~~
