@@ -321,20 +321,20 @@ module fv_cfr_search #(
       localparam int PICK_DEPTH = s == 0 ? 3 : 4;
       localparam int UNIT_POW_W = 2 * SAMPLE_W;
 
-      wire [2*LANES*UNIT_POW_W-1:0] square = dut.g_stage[s].square_reg;
-      wire [LANES*UNIT_POW_W-1:0] pow_now = dut.g_stage[s].pow_reg;
-      wire [LANES*UNIT_POW_W-1:0] pow_prev = dut.g_stage[s].pow_prev_reg;
-      wire [UNIT_POW_W-1:0] pow_prev2 = dut.g_stage[s].pow_prev2_reg;
-      wire [UNIT_POW_W-1:0] thr_sq = dut.g_stage[s].thr_sq_reg;
-      wire [4*LANES*4-1:0] gt = dut.g_stage[s].gt_reg;
-      wire [4*LANES-1:0] over = dut.g_stage[s].over_reg;
-      wire [2:0] span = dut.g_stage[s].span_reg;
-      wire [2:0] en = dut.g_stage[s].en_reg;
-      wire best_valid = dut.g_stage[s].best_valid_reg;
-      wire [BLOCK_SAMPLES-1:0] best = dut.g_stage[s].best_reg;
-      wire [1:0] best_count = dut.g_stage[s].best_count_reg;
-      wire [PICK_DEPTH-1:0] pick_valid_unit = dut.g_stage[s].pick_valid_reg;
-      wire [PICK_DEPTH*5-1:0] pick_user_unit = dut.g_stage[s].pick_user_reg;
+      wire [2*LANES*UNIT_POW_W-1:0] square = dut.g_stage[s].u_peak.square_reg;
+      wire [LANES*UNIT_POW_W-1:0] pow_now = dut.g_stage[s].u_peak.pow_reg;
+      wire [LANES*UNIT_POW_W-1:0] pow_prev = dut.g_stage[s].u_peak.pow_prev_reg;
+      wire [UNIT_POW_W-1:0] pow_prev2 = dut.g_stage[s].u_peak.pow_prev2_reg;
+      wire [UNIT_POW_W-1:0] thr_sq = dut.g_stage[s].u_peak.thr_sq_reg;
+      wire [4*LANES*4-1:0] gt = dut.g_stage[s].u_peak.gt_reg;
+      wire [4*LANES-1:0] over = dut.g_stage[s].u_peak.over_reg;
+      wire [2:0] span = dut.g_stage[s].u_peak.span_reg;
+      wire [2:0] en = dut.g_stage[s].u_peak.en_reg;
+      wire best_valid = dut.g_stage[s].u_peak.best_valid_reg;
+      wire [BLOCK_SAMPLES-1:0] best = dut.g_stage[s].u_peak.best_reg;
+      wire [1:0] best_count = dut.g_stage[s].u_peak.best_count_reg;
+      wire [PICK_DEPTH-1:0] pick_valid_unit = dut.g_stage[s].u_peak.pick_valid_reg;
+      wire [PICK_DEPTH*5-1:0] pick_user_unit = dut.g_stage[s].u_peak.pick_user_reg;
 
       always_comb begin
         if (!first) begin
@@ -417,6 +417,13 @@ module fv_cfr_search #(
     wire [DEPTH-1:0] cordic_valid = dut.u_cordic.valid_reg;
     wire [DEPTH*SIDE_W-1:0] cordic_side = dut.u_cordic.side_reg;
 
+    wire prod_valid = dut.u_alpha.prod_valid_reg;
+    wire [SIDE_W-1:0] prod_side = {dut.u_alpha.prod_user_reg, dut.u_alpha.prod_sel_reg};
+    wire round_valid = dut.u_alpha.round_valid_reg;
+    wire [SIDE_W-1:0] round_side = {dut.u_alpha.round_user_reg, dut.u_alpha.round_sel_reg};
+    wire pad_valid = dut.u_alpha.pad_valid_reg;
+    wire [4:0] pad_user = dut.u_alpha.pad_user_reg;
+
     function automatic logic [5:0] expect_side(input int stage1_lag);
       if (g_model[1].lag_valid[stage1_lag+1]) return {g_model[1].lag_user[stage1_lag+1], 1'b1};
       return {g_model[0].lag_user[stage1_lag], 1'b0};
@@ -434,14 +441,14 @@ module fv_cfr_search #(
 
     always_comb begin
       if (!first) begin
-        h_prod_valid : assert (dut.prod_valid_reg == (g_model[0].lag_valid[ALLOC_LAT-3] || g_model[1].lag_valid[ALLOC_LAT-2]));
-        if (dut.prod_valid_reg) h_prod_side : assert ({dut.prod_user_reg, dut.prod_sel_reg} == expect_side(ALLOC_LAT - 3));
+        h_prod_valid : assert (prod_valid == (g_model[0].lag_valid[ALLOC_LAT-3] || g_model[1].lag_valid[ALLOC_LAT-2]));
+        if (prod_valid) h_prod_side : assert (prod_side == expect_side(ALLOC_LAT - 3));
 
-        h_round_valid : assert (dut.round_valid_reg == (g_model[0].lag_valid[ALLOC_LAT-2] || g_model[1].lag_valid[ALLOC_LAT-1]));
-        if (dut.round_valid_reg) h_round_side : assert ({dut.round_user_reg, dut.round_sel_reg} == expect_side(ALLOC_LAT - 2));
+        h_round_valid : assert (round_valid == (g_model[0].lag_valid[ALLOC_LAT-2] || g_model[1].lag_valid[ALLOC_LAT-1]));
+        if (round_valid) h_round_side : assert (round_side == expect_side(ALLOC_LAT - 2));
 
-        h_pad_valid : assert (dut.pad_valid_reg == g_model[0].lag_valid[ALLOC_LAT-1]);
-        if (dut.pad_valid_reg) h_pad_user : assert (dut.pad_user_reg == g_model[0].lag_user[ALLOC_LAT-1]);
+        h_pad_valid : assert (pad_valid == g_model[0].lag_valid[ALLOC_LAT-1]);
+        if (pad_valid) h_pad_user : assert (pad_user == g_model[0].lag_user[ALLOC_LAT-1]);
       end
     end
   end
