@@ -526,6 +526,109 @@ A verify capture that is discarded on every try also marks the chain
 skipped. ``corner_verify_discard`` accepts either, and ``edge_verify_skip``
 requires ``SKIPPED`` and the skip bit.
 
+Random soak
+-----------
+
+The soak cases mix what the directed cases test one at a time. A seeded
+generator picks random actions on random chains and places them in traffic,
+so a case is reproduced exactly from the seed in its name. The generator
+keeps the stimulus inside what the model can predict, and it issues refused
+accesses on purpose, each followed by a read of what it must not have
+changed. The rules it keeps are these:
+
+- thresholds, gains and the window of a stage are written 48 cycles or more
+  after the stage was disabled,
+- every pulse is loaded before its stage is enabled,
+- bypass is cleared only when both banks of the chain have every entry
+  written, so no table read meets an unwritten entry,
+- a chain under the bound check has stage 2 on and bypass set throughout, its
+  ``CFR_RESID`` and ``CFR_DROP2`` are never cleared, and its ``tvalid`` is held
+  low from every reset until stage 2 is on again.
+
+Top-level soak
+~~~~~~~~~~~~~~
+
+``dv/tests/cases_soak.py`` gives four ``tb_top`` cases, compared with the
+transmit model in every cycle like the stream cases. Traffic on every chain
+is a sequence of random stretches (OFDM at the chain's level or louder, noise,
+sparse peaks, full-scale samples, zeros) with TDD bursts of random length and
+random single-cycle holes. The actions are table loads and patches, commits
+at near, past, wrapped and far points and with lane 3, bypass, shift and tap
+changes, CFR enables, windows and settings, pulse edits and reads, counter
+reads and clears, interrupt enables and W1C clears, unmapped, read-only,
+partial-strobe and unaligned accesses, engine register limits and short
+resets of 1 to 8 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Mix
+   * - ``soak_registers_1201``, ``soak_registers_5813``
+     - 120,000 cycles weighted to the register rules, tables and commits, with
+       resets
+   * - ``soak_traffic_2719``
+     - 150,000 cycles weighted to CFR enables and settings, no reset, chain 3
+       under the bound check
+   * - ``soak_traffic_7741``
+     - as above with resets, chain 1 under the bound check
+
+Each case takes about 60 to 80 seconds on one core with its model.
+
+Closed-loop soak
+~~~~~~~~~~~~~~~~
+
+``dv/tests/loop_soak.py`` runs the adaptation engine on some chains while
+the generator above works on the others, which the engine never owns. The
+run is a sequence of epochs. Each epoch writes random ``SETTLE``, ``RETRY``
+and ``REFINE`` values, then starts one operation: a single iteration, a
+single iteration with a stop, continuous mode over a random mask with a
+stop, an initialise with or without a stop, or a reset at a random cycle of
+a single iteration. Stops come at a random cycle up to the bound below.
+Within the first settle after the start, a second start, an initialise,
+mode 3 and a read of a refused memory must answer ``pslverr``. Some epochs
+end with a short reset, after which the engine chains are set up again.
+
+There is no wait in the script, so every command runs at the cycle the
+generator gave it. The transmit model therefore predicts every read and
+response of the software chains in advance, and the bench compares them as
+they happen. The engine chains and the engine bits of ``IRQ_STATUS`` are
+left out of the model. A 12,000-cycle dump in each epoch is compared with
+the model output of the software chains beat by beat.
+
+The idle check reads ``SEQ_STATUS`` at the bound after the start, or after
+the stop when there is one, and requires step, busy and stop pending to be
+zero. The bound is the 250,000-cycle total of the adaptation description,
+plus, for every try beyond the first, the hold-off, the capture and the
+quiet wait of the main capture and of both verify captures, plus twice any
+``SETTLE`` above 512, with ``REFINE`` at 12 or below. For an initialise it
+is two table generations, one commit, one decide and two quiet waits (4,624
+cycles). The script also reads ``SEQ_STATUS``
+every 4,096 cycles to log when the engine went idle. After every epoch the
+engine status bits are read, cleared in a random subset and read again, and
+a single iteration that was not stopped must have raised at least one of
+them. ``ITER_CYCLES`` must stay within the bound whenever ``ITER_DONE`` is
+set, and a ``SKIPPED`` epoch must have added at least as many discards as
+``RETRY`` allows tries. The engine chains carry the drive signal of the
+closed-loop cases with a 1,500-beat TDD gap every 30,000 beats and rare
+single-beat holes, so about one capture in five is discarded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Mix
+   * - ``soak_loop_3301``
+     - five epochs of every kind on chain 0, chains 1 to 3 in software
+   * - ``soak_loop_6007``
+     - five epochs of the stopped and reset kinds on chains 1 and 2, chains 0
+       and 3 in software
+
+Each is its own ``run.py`` suite (``loop_soak_3301``, ``loop_soak_6007``)
+and takes about 100 seconds of simulation and 55 seconds of model. Pulse
+edits are left to the top-level soak, because every pulse version costs the
+model a pass over the whole segment.
+
 Gate level
 ----------
 

@@ -95,8 +95,8 @@ class Soak:
     @property
     def now(self):
         """Beat count in the access cycle of the next command."""
-        return self.program.next_free() - self.segment if hasattr(self.program, "next_free") \
-            else self.program.cycle - self.segment
+        free = getattr(self.program, "next_free", None)
+        return (free() if free else self.program.cycle) - self.segment
 
     def write(self, addr, data, strb=None, refused=False):
         self.intended_errors += refused

@@ -20,7 +20,8 @@ PERIOD = loop.PERIOD
 
 # Iteration bound: the 250,000-cycle total of the adaptation description at
 # the reset SETTLE, RETRY and REFINE, plus one capture, hold-off and quiet
-# wait for every extra try of the main capture and of both verify captures
+# wait for every extra try of the main capture and of both verify captures.
+# REFINE stays at or below its reset value, so its budget holds.
 ITER_TARGET = 250_000
 MAIN_BEATS = 2731
 VERIFY_BEATS = 776
@@ -40,12 +41,11 @@ LOOP_MIX = {name: weight for name, weight in REGISTER_MIX.items()
             if name not in ("reset", "pulse")}
 
 
-def iteration_bound(settle, tries, holdoff, refine):
+def iteration_bound(settle, tries, holdoff):
     tries = max(tries, 1)
     extra = max(settle - H.SBD_RST_SETTLE, 0) * 2
     extra += (tries - 1) * (2 + holdoff + MAIN_BEATS + QUIET)
     extra += 2 * (tries - 1) * (2 + holdoff + VERIFY_BEATS + QUIET)
-    extra += max(refine - H.SBD_RST_REFINE, 0) * 2000
     return ITER_TARGET + extra
 
 
@@ -153,14 +153,14 @@ class LoopSoak:
         settle = int(self.rng.choice([64, 200, 512]))
         tries = int(self.rng.integers(0, 5))
         holdoff = int(self.rng.choice([16, 300, 1024]))
-        refine = int(self.rng.integers(0, 13))
+        refine = int(self.rng.integers(0, H.SBD_RST_REFINE + 1))
         values = ((H.SBD_REG_SETTLE, settle), (H.SBD_REG_RETRY, holdoff << 16 | tries),
                   (H.SBD_REG_REFINE, refine), (H.SBD_REG_ALIGN_RATIO, lc.ALIGN_RATIO),
                   (H.SBD_REG_LOADING, lc.LOADING))
         for position, (addr, value) in enumerate(values):
             self.engine.write(self.hold(cycle + 2 * position), addr, value)
             self.engine.read(self.hold(cycle + 2 * (position + len(values))), addr, MAX32, value)
-        return cycle + 4 * len(values), iteration_bound(settle, tries, holdoff, refine)
+        return cycle + 4 * len(values), iteration_bound(settle, tries, holdoff), max(tries, 1)
 
     def refused_while_busy(self, cycle, chain):
         """Accesses that a busy engine refuses, all within the first settle of the start."""
@@ -186,7 +186,7 @@ class LoopSoak:
         chain = int(rng.choice(self.engine_chains))
         mask = sum(1 << k for k in self.engine_chains if rng.random() < 0.7) or 1 << chain
 
-        cycle, bound = self.settings(start)
+        cycle, bound, tries = self.settings(start)
         e.write(self.hold(cycle), H.SBD_REG_IRQ_STATUS, li.ENGINE)
         e.read(self.hold(cycle + 2), H.SBD_REG_SEQ_STATUS, STATUS_IDLE, 0, label=(tag, "before"))
         e.write(self.hold(cycle + 4), H.SBD_REG_SEQ_CMD,
@@ -236,12 +236,10 @@ class LoopSoak:
             cleared = int(rng.integers(0, 32)) << 16
             e.write(self.hold(results), H.SBD_REG_IRQ_STATUS, cleared, label=(tag, "clear"))
             e.read(self.hold(results + 2), H.SBD_REG_IRQ_STATUS, label=(tag, "irq_after"))
-            self.plan.append(dict(tag=tag, kind=kind, chain=chain, mask=mask, go=go,
-                                  last=last, bound=bound, cleared=cleared))
             end = results + 4
-        else:
-            self.plan.append(dict(tag=tag, kind=kind, chain=chain, mask=mask, go=go,
-                                  last=last, bound=bound, cleared=0))
+        self.plan.append(dict(tag=tag, kind=kind, chain=chain, mask=mask, go=go, last=last,
+                              bound=bound, tries=tries, cleared=0 if reset else cleared,
+                              reset=reset is not None))
 
         # Software chains meanwhile, with a dump of their output
         self.program.at(start)
@@ -253,6 +251,7 @@ class LoopSoak:
 
         # A short reset ends some epochs, and the reset kind in the middle of the iteration
         if reset is not None or rng.random() < 0.4:
+            self.plan[-1]["reset"] = True
             at = reset if reset is not None else self.program.cycle + 4
             self.program.at(at + 2)
             return self.reset(at, tag)
@@ -321,7 +320,8 @@ def stimuli(soak):
             out[chain] = (data[:, chain], valid[:, chain])
         else:
             beats, on = loop.stimulus(chain)
-            holes = soak.rng.random(PERIOD) < 0.0005
+            # About one capture in five meets a gap or a hole and is retried
+            holes = soak.rng.random(PERIOD) < 0.00002
             gaps = (np.arange(PERIOD) % 30_000) >= 28_500
             out[chain] = (beats, on & ~holes & ~gaps)
     return out
@@ -410,6 +410,7 @@ def engine_reads(folder, rows):
 
 
 def check_epochs(soak, found, check):
+    discarded = 0
     for plan in soak.plan:
         tag = plan["tag"]
         reads = found.get(tag, {})
@@ -420,7 +421,11 @@ def check_epochs(soak, found, check):
         if plan["kind"] == "reset":
             after = reads.get("after_reset", [(0, -1)])[0][1]
             check(f"{tag}/reset_idle", after == 0, f"{text}, SEQ_STATUS {after:08x}")
+            discarded = 0
             continue
+        discards = [reads[f"discard{k}"][0][1] for k in range(4)]
+        new = sum(discards) - discarded
+        discarded = 0 if plan["reset"] else sum(discards)
         irq = reads["irq"][0][1]
         after = reads["irq_after"][0][1]
         cycles = reads["iter_cycles"][0][1]
@@ -432,7 +437,12 @@ def check_epochs(soak, found, check):
         else:
             idle = f"idle at the poll {ended - plan['last']} cycles after {since}"
         print(f"  {tag}: {text}, bound {plan['bound']}, {idle}, "
-              f"{li.names(irq & li.ENGINE) or 'no event'}, ITER_CYCLES {cycles}")
+              f"{li.names(irq & li.ENGINE) or 'no event'}, ITER_CYCLES {cycles}, "
+              f"{new} new discards (TDD/OBS/CLIP/LOWPWR now {discards})")
+        # A chain is skipped only after every try of a capture was discarded
+        if irq & H.SBD_IRQ_SKIPPED:
+            check(f"{tag}/skip_tries", new >= plan["tries"],
+                  f"{new} discards for {plan['tries']} tries")
         expected = (irq & li.ENGINE) & ~plan["cleared"]
         check(f"{tag}/w1c", after & li.ENGINE == expected,
               f"IRQ_STATUS {irq:08x}, cleared {plan['cleared']:08x}, then {after:08x}")
