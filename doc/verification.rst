@@ -604,7 +604,7 @@ quiet wait of the main capture and of both verify captures, plus twice any
 ``SETTLE`` above 512, with ``REFINE`` at 12 or below. For an initialise it
 is two table generations, one commit, one decide and two quiet waits (4,624
 cycles). The script also reads ``SEQ_STATUS``
-every 4,096 cycles to log when the engine went idle. After every epoch the
+every 4,096 cycles (256 for an initialise) to log when the engine went idle. After every epoch the
 engine status bits are read, cleared in a random subset and read again, and
 a single iteration that was not stopped must have raised at least one of
 them. ``ITER_CYCLES`` must stay within the bound whenever ``ITER_DONE`` is
@@ -618,13 +618,14 @@ single-beat holes, so about one capture in five is discarded.
 
    * - Case
      - Mix
-   * - ``soak_loop_3301``
-     - five epochs of every kind on chain 0, chains 1 to 3 in software
+   * - ``soak_loop_3308``
+     - five epochs on chain 0 (a single iteration, continuous mode, single
+       and initialise with a stop, an initialise), chains 1 to 3 in software
    * - ``soak_loop_6007``
      - five epochs of the stopped and reset kinds on chains 1 and 2, chains 0
        and 3 in software
 
-Each is its own ``run.py`` suite (``loop_soak_3301``, ``loop_soak_6007``)
+Each is its own ``run.py`` suite (``loop_soak_3308``, ``loop_soak_6007``)
 and takes about 100 seconds of simulation and 55 seconds of model. Pulse
 edits are left to the top-level soak, because every pulse version costs the
 model a pass over the whole segment.

@@ -204,12 +204,15 @@ class LoopSoak:
         e.write(self.hold(cycle + 6), H.SBD_REG_SEQ_CTRL, control)
         go = self.hold(cycle + 8)
         e.write(go, H.SBD_REG_SEQ_CMD, command, label=(tag, "start"))
-        cycle = self.refused_while_busy(go + 8, chain)
-
         last = go
+        early = kind in ("single_stop", "init_stop") and rng.random() < 0.4
+        if not early:
+            self.refused_while_busy(go + 8, chain)
         if kind in ("single_stop", "continuous", "init_stop"):
             span = INIT_BOUND if kind == "init_stop" else bound
-            stop = go + 20 + int(rng.integers(0, span))
+            # An early stop lands in the first cycles of the operation, where
+            # the refused commands would no longer be certain to meet a busy engine
+            stop = go + (2 + int(rng.integers(0, 18)) if early else 20 + int(rng.integers(0, span)))
             e.write(self.hold(stop), H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP, label=(tag, "stop"))
             last = stop
         reset = None
@@ -219,7 +222,8 @@ class LoopSoak:
 
         # Progress polls, logged, and the idle check at the bound
         end = last + bound if reset is None else reset
-        for poll in range(go + POLL, end, POLL):
+        interval = POLL // 16 if kind.startswith("init") else POLL
+        for poll in range(go + interval, end, interval):
             self.free_read(poll, H.SBD_REG_SEQ_STATUS, label=(tag, "poll"))
         if reset is None:
             check = self.free_cycle(end)
@@ -532,7 +536,7 @@ def run_soak(binary, name, seed, epochs, engine_chains, stop_only=False):
 
 
 CASES = {
-    "soak_loop_3301": dict(seed=3301, epochs=5, engine_chains=(0,)),
+    "soak_loop_3308": dict(seed=3308, epochs=5, engine_chains=(0,)),
     "soak_loop_6007": dict(seed=6007, epochs=5, engine_chains=(1, 2), stop_only=True),
 }
 

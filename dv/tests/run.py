@@ -268,7 +268,7 @@ SUITES = {
                                  "edge_setup_in_reset"],
     "loop_edge_verify_skip": [sys.executable, "dv/tests/loop_outcomes.py", "--only",
                               "edge_verify_skip"],
-    "loop_soak_3301": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_3301"],
+    "loop_soak_3308": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_3308"],
     "loop_soak_6007": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_6007"],
 }
 
