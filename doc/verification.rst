@@ -586,7 +586,10 @@ single iteration with a stop, continuous mode over a random mask with a
 stop, an initialise with or without a stop, or a reset at a random cycle of
 a single iteration. Stops come at a random cycle up to the bound below.
 Within the first settle after the start, a second start, an initialise,
-mode 3 and a read of a refused memory must answer ``pslverr``. Some epochs
+mode 3 and a read of a refused memory must answer ``pslverr``. Half of the
+epochs start with a software commit on the engine chain whose point lies up
+to 400 beats ahead, so the operation starts with a commit pending, and one
+in five sets bypass on an engine chain while the operation runs. Some epochs
 end with a short reset, after which the engine chains are set up again.
 
 There is no wait in the script, so every command runs at the cycle the

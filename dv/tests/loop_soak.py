@@ -99,9 +99,12 @@ class LoopSoak:
         self.soak = Soak(seed + 1, 0, LOOP_MIX, program=self.program, software=self.software,
                          engine=False)
         self.engine = Engine()
+        # Software actions on the engine chains draw from their own generator
+        self.side = np.random.default_rng(seed + 2)
         self.resets = []
         self.dumps = []
         self.plan = []
+        self.side_actions = []
 
     def hold(self, cycle):
         self.program.held.add(cycle)
@@ -187,6 +190,15 @@ class LoopSoak:
         mask = sum(1 << k for k in self.engine_chains if rng.random() < 0.7) or 1 << chain
 
         cycle, bound, tries = self.settings(start)
+
+        # A software commit on the chain, pending when the operation starts
+        if self.side.random() < 0.5:
+            ahead = int(self.side.integers(0, 400))
+            point = cycle + 2 - self.soak.segment + 1 + ahead
+            e.write(self.hold(cycle), chain_reg(chain, "COMMIT_BEAT"), point)
+            e.write(self.hold(cycle + 2), chain_reg(chain, "COMMIT"), int(self.side.integers(0, 3)))
+            self.side_actions.append((tag, "commit", ahead))
+        cycle += 4
         e.write(self.hold(cycle), H.SBD_REG_IRQ_STATUS, li.ENGINE)
         e.read(self.hold(cycle + 2), H.SBD_REG_SEQ_STATUS, STATUS_IDLE, 0, label=(tag, "before"))
         e.write(self.hold(cycle + 4), H.SBD_REG_SEQ_CMD,
@@ -215,6 +227,13 @@ class LoopSoak:
             stop = go + (2 + int(rng.integers(0, 18)) if early else 20 + int(rng.integers(0, span)))
             e.write(self.hold(stop), H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP, label=(tag, "stop"))
             last = stop
+        # Bypass set on an engine chain in the middle of the operation, always accepted
+        if self.side.random() < 0.2:
+            at = self.free_cycle(go + 20 + int(self.side.integers(0, max(last - go, 1000))))
+            bypass_chain = int(self.side.choice(self.engine_chains))
+            e.write(self.hold(at), chain_reg(bypass_chain, "ACT_CTRL"), H.SBD_ACT_CTRL_BYPASS)
+            self.side_actions.append((tag, "bypass", at - go))
+
         reset = None
         if kind == "reset":
             reset = go + 20 + int(rng.integers(0, bound))
@@ -497,6 +516,11 @@ def run_soak(binary, name, seed, epochs, engine_chains, stop_only=False):
     answers, dac = model_segments(rows, stims, cycles)
     print(f"{name}: seed {seed}, {cycles} cycles, {len(rows)} commands, engine chains "
           f"{soak.engine_chains}, {len(soak.resets)} resets")
+    for tag, action, value in soak.side_actions:
+        if action == "commit":
+            print(f"  {tag}: software commit on an engine chain, point {value} beats on")
+        else:
+            print(f"  {tag}: bypass set on an engine chain {value} cycles after the start")
 
     folder = os.path.join(loop.BUILD, "cases", name)
     os.makedirs(folder, exist_ok=True)
