@@ -131,7 +131,9 @@
   task automatic finish_case();
     if (errors == 0) begin
       $display("PASS %s", case_name);
+      // $finish does not end the task under Verilator, so leave it here
       $finish;
+      return;
     end
     if (errors > MAX_REPORT) first_error = $sformatf("%s (%0d mismatches)", first_error, errors);
     fail_now(first_error);

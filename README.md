@@ -125,9 +125,8 @@ corner and hold at the fast corner.
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
 | Full-block synthesis | Not finished. The flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
 | Layout of the remaining units | Only the six units in the table have been laid out on the present RTL. The solver's load unit was also laid out and passed, but on RTL from before its last change, so its figure is not recorded. `act_lane`, `cfr_search`, `cfr_cancel`, `tablegen`, the alignment, the correlator operands and the solver's pass and refine units are above 40,000 cells with no parameter to reduce them, and need to be split or laid out through their sub-units. The CORDIC was laid out with its default 1-bit side band, while the chain uses 5 bits. |
-| Formal depth | The CFR allocation checks against the datapath model are bounded at 52 cycles (one drop with every generator busy, stage 1 only). The allocation invariants of both stages hold unbounded. The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. |
+| Formal depth | The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run synthesized netlists, zero delay, with the units that do not drive a control output left as empty shells. Only the sequencer has been checked after layout, and only the CORDIC netlist has run inside the top-level testbench. Verilator mishandles the ASAP7 flip-flop models, so that run uses the project's own flip-flop models. |
-| Unspecified outcomes | The interface specification does not yet give the outcome of a stop while the engine is idle, a `MEM_ADDR` past the end of a memory, a `COMMIT_BEAT` write while a commit is pending, or an APB setup phase in the last cycle of reset. A verify capture discarded on every try also raises `SKIPPED`, which the specification does not name. |
 | APB access in reset | The testbench treats an APB access during reset as an error, so a write made in reset is only checked to see `pready` low, not to have no effect. |
 | Outputs gated by the reset input | `s_axis_tx_tready`, `m_dac_valid`, `m_dac_data`, `s_apb_pready` and `irq` are ANDed with `rst_n`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 776 beats. |
