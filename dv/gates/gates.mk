@@ -5,9 +5,12 @@
 # a netlist with black boxes, so we stop it after Yosys, and a unit with black
 # boxes is synthesized flat because the hierarchy pass needs the area of every
 # module it keeps.
-GATES_SYN_UNITS           = top actuator sequencer cordic
+GATES_SYN_UNITS           = top glue regs actuator sequencer cordic
 GATES_MODULE.top          = sbd_dpd
 GATES_BLACKBOXES.top      = sbd_chain sbd_engine
+GATES_MODULE.glue         = sbd_dpd
+GATES_BLACKBOXES.glue     = sbd_chain sbd_engine sbd_regs
+GATES_MODULE.regs         = sbd_regs
 GATES_MODULE.actuator     = sbd_actuator
 GATES_BLACKBOXES.actuator = sbd_act_lane
 GATES_MODULE.sequencer    = sbd_sequencer
@@ -17,6 +20,13 @@ GATES_PARAMS.cordic       = USER_W 5
 GATES_DIR      = $(BUILD)/gates
 GATES_SYN_DIR  = $(GATES_DIR)/syn
 gates_netlist  = $(GATES_SYN_DIR)/$(1)/results/asap7/$(GATES_MODULE.$(1))/base/1_2_yosys.v
+
+# Routed netlist of a layout unit, and whether its layout finished
+pnr_netlist    = $(PNR_DIR)/$(1)/results/asap7/$(word 1,$(PNR_UNIT.$(1)))/base/6_final.v
+pnr_done       = $(shell test "$$(cat $(PNR_DIR)/$(1)/flow.status 2>/dev/null)" = 0 \
+                   && test -f $(call pnr_netlist,$(1)) && echo yes)
+# The routed netlist where the layout finished, the synthesized one otherwise
+unit_netlist   = $(if $(call pnr_done,$(1)),$(call pnr_netlist,$(1)),$(call gates_netlist,$(1)))
 
 .PHONY: gates-synth gates-synth-unit
 
@@ -33,21 +43,30 @@ gates-synth-unit:
 	  results/asap7/$(GATES_MODULE.$(UNIT))/base/1_2_yosys.v > $(GATES_SYN_DIR)/$(UNIT)/synth.txt 2>&1 \
 	  || { tail -20 $(GATES_SYN_DIR)/$(UNIT)/synth.txt; echo "FAIL synthesis of $(UNIT)"; exit 1; }
 
-# Reset from X in Icarus. Every check names its bench, its netlists and the
-# sub-modules that stay empty shells with floating outputs. A netlist can be
-# replaced from the command line, for example by the routed one of a layout
-# unit (GATES_NETLISTS.sequencer=build/pnr/sequencer/.../6_final.v).
-GATES_CHECKS             = top actuator sequencer
+# Reset from X in Icarus. Every check names its netlists, the sub-modules
+# that stay empty shells with floating outputs and, where it is not
+# tb_gates_<check>, its bench. Black boxes filled by a netlist without
+# parameters are named in GATES_PLAIN. The register block and the sequencer drive
+# control outputs and have layouts, so their checks take the routed netlist
+# once the layout has finished in PNR_DIR. Any netlist can also be given on
+# the command line (GATES_NETLISTS.sequencer=...).
+GATES_CHECKS             = top regs actuator sequencer
 GATES_NETLISTS.top       = $(call gates_netlist,top)
 GATES_SHELLS.top         = sbd_chain sbd_engine
+GATES_NETLISTS.regs      = $(call gates_netlist,glue) $(call unit_netlist,regs)
+GATES_SHELLS.regs        = sbd_chain sbd_engine
+GATES_PLAIN.regs         = sbd_regs
+GATES_BENCH.regs         = tb_gates_top
 GATES_NETLISTS.actuator  = $(call gates_netlist,actuator)
 GATES_SHELLS.actuator    = sbd_act_lane
-GATES_NETLISTS.sequencer = $(call gates_netlist,sequencer)
+GATES_NETLISTS.sequencer = $(call unit_netlist,sequencer)
 
 GATES_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATES_CELLS    = $(wildcard $(GATES_CELL_DIR)/*RVT*.v) $(GATES_CELL_DIR)/empty.v
 
-.PHONY: gates gates-check gates-top
+GATES_BENCH    = $(or $(GATES_BENCH.$(CHECK)),tb_gates_$(CHECK))
+
+.PHONY: gates gates-check gates-top gates-top-synth gates-layouts
 
 gates:
 	status=0; for check in $(GATES_CHECKS); do \
@@ -62,8 +81,11 @@ gates-check:
 	for module in $(GATES_SHELLS.$(CHECK)); do \
 	  python3 dv/gates/shell.py rtl/$$module.v $(GATES_NETLISTS.$(CHECK)) > $(GATES_DIR)/$(CHECK)/$$module.v \
 	    || { echo "FAIL $(CHECK): shell of $$module"; exit 1; }; done
-	iverilog -g2005 -I rtl -s tb_gates_$(CHECK) -o $(GATES_DIR)/$(CHECK)/sim.vvp \
-	  dv/gates/tb_gates_$(CHECK).v $(GATES_NETLISTS.$(CHECK)) \
+	echo "$(CHECK): $(GATES_NETLISTS.$(CHECK))"
+	python3 dv/gates/join.py $(GATES_NETLISTS.$(CHECK)) --plain $(GATES_PLAIN.$(CHECK)) \
+	  > $(GATES_DIR)/$(CHECK)/netlists.v
+	iverilog -g2005 -I rtl -s $(GATES_BENCH) -o $(GATES_DIR)/$(CHECK)/sim.vvp \
+	  dv/gates/$(GATES_BENCH).v $(GATES_DIR)/$(CHECK)/netlists.v \
 	  $(GATES_SHELLS.$(CHECK):%=$(GATES_DIR)/$(CHECK)/%.v) $(GATES_CELLS) \
 	  > $(GATES_DIR)/$(CHECK)/compile.txt 2>&1 || { cat $(GATES_DIR)/$(CHECK)/compile.txt; \
 	  echo "FAIL $(CHECK): compile"; exit 1; }
@@ -73,15 +95,65 @@ gates-check:
 	  || { echo "FAIL $(CHECK)"; exit 1; }
 	echo "PASS $(CHECK)"
 
-# One top-level case with a unit netlist in place of its RTL, in Verilator.
-# The platform flip-flop models are swapped for our own there.
-GATES_TOP_UNIT    = cordic
-GATES_TOP_CELLS   = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATES_CELLS)) dv/gates/asap7_flops.v
-GATES_TOP_NETLIST = $(call gates_netlist,$(GATES_TOP_UNIT))
-GATES_TOP_PARAMS  = $(GATES_PARAMS.$(GATES_TOP_UNIT))
-GATES_TOP_CASES   = dir_isolated_peak
+# One case with a unit netlist in place of its RTL, in Verilator. The
+# platform flip-flop models are swapped for our own there. A case is a name
+# of dv/tests/run.py, or suite:name for a closed-loop suite when only the
+# adaptation engine runs the unit. We take the shortest case whose checks
+# depend on the unit's results.
+GATES_CASE.cordic        = dir_isolated_peak
+GATES_CASE.cfr_gen       = dir_isolated_peak
+GATES_CASE.regs          = dir_registers
+GATES_CASE.sequencer     = loop_control:control_reset_capture
+GATES_CASE.engine_regs   = loop_control:control_reset_capture
+GATES_CASE.coef_store    = loop_control:control_verify_discard
+GATES_CASE.sqrt_rom      = loop_control:control_verify_discard
+GATES_CASE.stream        = loop_cases:adapt_tap_sets
+GATES_CASE.reader        = loop_cases:adapt_tap_sets
+GATES_CASE.divider       = loop_cases:adapt_tap_sets
+GATES_CASE.align_taps    = loop_cases:adapt_tap_sets
+GATES_CASE.corr_basis    = loop_cases:adapt_tap_sets
+GATES_CASE.corr_sums     = loop_cases:adapt_tap_sets
+GATES_CASE.corr_tree     = loop_cases:adapt_tap_sets
+GATES_CASE.corr_schedule = loop_cases:adapt_tap_sets
+GATES_CASE.corr_lane     = loop_cases:adapt_tap_sets
+GATES_CASE.corr_readback = loop_cases:adapt_tap_sets
+GATES_CASE.solver_load   = loop_cases:adapt_solution
+GATES_CASE.solver_vec    = loop_cases:adapt_solution
+GATES_CASE.solver_update = loop_cases:adapt_solution
+GATES_CASE.solver_ctrl   = loop_cases:adapt_solution
+GATES_CASE.solver_mac    = loop_cases:adapt_solution
+GATES_CASE.rsqrt         = loop_cases:adapt_solution
 
+GATES_TOP_CELLS   = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATES_CELLS)) dv/gates/asap7_flops.v
+GATES_TOP_CASES   = $(GATES_CASE.$(GATES_TOP_UNIT))
+gates_top_run     = python3 dv/gates/run_top.py --module $(1) --netlist $(2) \
+                      --param $(shell echo $(3) | sed 's/\([^ ]*\) \([^ ]*\)/\1=\2/g') \
+                      --cells $(GATES_TOP_CELLS) --folder $(4) --case $(GATES_TOP_CASES)
+
+# A layout unit (GATES_TOP_UNIT=solver_update) with the parameters of its
+# PNR_UNIT line. An instance with other parameters keeps its RTL and is
+# listed as such.
 gates-top:
-	python3 dv/gates/run_top.py --module $(GATES_MODULE.$(GATES_TOP_UNIT)) \
-	  --netlist $(GATES_TOP_NETLIST) --cells $(GATES_TOP_CELLS) --only $(GATES_TOP_CASES) \
-	  $(if $(GATES_TOP_PARAMS),--param $(shell echo $(GATES_TOP_PARAMS) | sed 's/\([^ ]*\) \([^ ]*\)/\1=\2/g'))
+	test -n "$(PNR_UNIT.$(GATES_TOP_UNIT))" || { echo "FAIL no such layout unit"; exit 1; }
+	test -n "$(GATES_TOP_CASES)" || { echo "FAIL no case chosen"; exit 1; }
+	test -n "$(call pnr_done,$(GATES_TOP_UNIT))" || { echo "FAIL no finished layout in $(PNR_DIR)"; exit 1; }
+	$(call gates_top_run,$(word 1,$(PNR_UNIT.$(GATES_TOP_UNIT))),$(call pnr_netlist,$(GATES_TOP_UNIT)),$(wordlist 2,100,$(PNR_UNIT.$(GATES_TOP_UNIT))),$(GATES_DIR)/top_$(GATES_TOP_UNIT))
+
+# A synthesized unit of GATES_SYN_UNITS instead (GATES_TOP_UNIT=cordic)
+gates-top-synth:
+	test -n "$(GATES_MODULE.$(GATES_TOP_UNIT))" || { echo "FAIL $(GATES_TOP_UNIT): no such gate-level unit"; exit 1; }
+	test -n "$(GATES_TOP_CASES)" || { echo "FAIL $(GATES_TOP_UNIT): no case chosen"; exit 1; }
+	$(call gates_top_run,$(GATES_MODULE.$(GATES_TOP_UNIT)),$(call gates_netlist,$(GATES_TOP_UNIT)),$(GATES_PARAMS.$(GATES_TOP_UNIT)),$(GATES_DIR)/syn_top_$(GATES_TOP_UNIT))
+
+# Every unit with a folder in PNR_DIR, one after the other. A unit whose
+# layout has not finished fails like one whose case fails.
+gates-layouts:
+	units="$(notdir $(patsubst %/,%,$(wildcard $(PNR_DIR)/*/)))"; \
+	test -n "$$units" || { echo "FAIL no layout unit in $(PNR_DIR)"; exit 1; }; \
+	mkdir -p $(GATES_DIR); passed=0; failed=0; \
+	for unit in $$units; do \
+	  if $(MAKE) --no-print-directory gates-top GATES_TOP_UNIT=$$unit > $(GATES_DIR)/top_$$unit.txt 2>&1; \
+	    then verdict=PASS; passed=$$((passed + 1)); else verdict=FAIL; failed=$$((failed + 1)); fi; \
+	  echo "$$verdict $$unit $$(grep -h '^\(PASS\|FAIL\) ' $(GATES_DIR)/top_$$unit.txt | tail -1 | cut -d' ' -f2-)"; \
+	done; \
+	echo "$$passed passed, $$failed failed"; test $$failed = 0

@@ -1,31 +1,52 @@
 #!/usr/bin/env python3
-"""Run top-level cases with a unit netlist in place of the unit's RTL."""
+"""Run top-level or closed-loop cases with a unit netlist in place of the unit's RTL."""
 import argparse
+import glob
 import os
 import re
+import runpy
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-sys.path.insert(0, os.path.join(ROOT, "dv", "tests"))
+TESTS = os.path.join(ROOT, "dv", "tests")
+sys.path.insert(0, TESTS)
 
 import run  # noqa: E402
+import loop  # noqa: E402
 
 PORT = re.compile(r"^\s*(input|output|inout)\s*(\[[0-9]+:[0-9]+\])?\s*([A-Za-z_][A-Za-z0-9_$]*)\s*;")
+MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)", re.M)
+PARAMETER = re.compile(r"\bparameter\s+(?:integer\s+)?(\w+)\s*=\s*([^,\n)]+)")
+
+LOOP_BUILD = loop.build
+BUILD_SECONDS = []
+
+# Reset moves the outputs of a unit a few times at most, so a unit that the
+# case never starts stays below this count and fails the run
+MIN_CHANGES = 16
 
 
-def bench_sources():
-    """Top module, sources and make flags that run.py hands to Verilator for the RTL bench."""
+def captured_build(build):
+    """Top module, sources and make flags that build() hands to Verilator."""
     calls = []
     original = run.verilator_build
     run.verilator_build = lambda root, folder, top, sources, *rest: calls.append(
         (top, list(sources), list(rest)))
     try:
-        run.build(False)
+        build()
     finally:
         run.verilator_build = original
     if len(calls) != 1:
-        raise SystemExit("could not read the source list of the top-level bench")
+        raise SystemExit("could not read the source list of the testbench")
     return calls[0]
+
+
+def timed_build(*args):
+    start = time.time()
+    binary = run.verilator_build(*args)
+    BUILD_SECONDS.append(time.time() - start)
+    return binary
 
 
 def file_list(path):
@@ -45,7 +66,7 @@ def write(path, text):
 
 
 def netlist_ports(text, module):
-    """Port declarations of module in a Yosys netlist, in order."""
+    """Port declarations of module in a netlist, in order."""
     start = re.search(rf"^module\s+{re.escape(module)}\s*\(", text, re.M)
     if not start:
         raise SystemExit(f"module {module} not found in the netlist")
@@ -61,76 +82,214 @@ def netlist_ports(text, module):
     return ports
 
 
-def wrapper(module, rtl, ports, params):
-    """Module with the RTL header of the unit around the renamed netlist.
+def rename_modules(text, module, rtl_modules):
+    """Netlist with the unit and every module that shares a name with the RTL renamed.
 
-    Synthesis fixed the parameters of the netlist, so the wrapper stops the
-    simulation when an instance gets ports of other widths or asks for other
-    parameter values.
+    A routed netlist may keep sub-modules under their RTL names, which would
+    clash with the RTL of the rest of the block.
+    """
+    defined = MODULE.findall(text)
+    if defined.count(module) != 1:
+        raise SystemExit(f"module {module} defined {defined.count(module)} times in the netlist")
+    for name in defined:
+        if name != module and name not in rtl_modules:
+            continue
+        new = f"{module}_netlist" if name == module else f"{name}_{module}_netlist"
+        text = re.sub(rf"^module\s+{re.escape(name)}(?=[\s(])", f"module {new}", text, flags=re.M)
+        if name != module:
+            text = re.sub(rf"^(\s+){re.escape(name)}(?=\s)", rf"\g<1>{new}", text, flags=re.M)
+    return text
+
+
+def header_parameters(header):
+    return [(name, value.strip()) for name, value in PARAMETER.findall(header)]
+
+
+def wrapper(module, rtl, ports, built):
+    """Module with the RTL header of the unit, around the netlist or the renamed RTL.
+
+    An instance takes the netlist when its parameters are those the netlist
+    was built with, and keeps the RTL otherwise. Both choices are printed at
+    the start and the netlist's output changes at the end, for the report.
     """
     header = re.search(rf"^module\s+{re.escape(module)}\b.*?^\);", rtl, re.M | re.S)
     if not header:
         raise SystemExit(f"no header of {module} in its RTL")
     lines = re.findall(r"^`include.*$", rtl, re.M)
     lines.append(header.group(0))
-    lines.append(f"  {module}_netlist u_netlist (")
-    lines.append(",\n".join(f"      .{name}({name})" for _, _, name in ports))
-    lines.append("  );")
+    connections = ",\n".join(f"          .{name}({name})" for _, _, name in ports)
+    outputs = [name for direction, _, name in ports if direction == "output"]
+    if not outputs:
+        raise SystemExit(f"{module} has no outputs in the netlist")
+
+    netlist = [f"      {module}_netlist u_netlist (", connections, "      );"]
     for _, width, name in ports:
         bits = 1
         if width:
             high, low = (int(value) for value in width[1:-1].split(":"))
             bits = abs(high - low) + 1
-        lines.append(f"  initial if ($bits({name}) != {bits}) "
-                     f"$fatal(1, \"{module}: port {name} has %0d bits, the netlist {bits}\", "
-                     f"$bits({name}));")
-    for name, value in params:
-        lines.append(f"  initial if ({name} != {value}) "
-                     f"$fatal(1, \"{module}: netlist built for {name} = {value}, "
-                     f"instance asks for %0d\", {name});")
+        netlist.append(f"      initial if ($bits({name}) != {bits}) "
+                       f"$fatal(1, \"{module}: port {name} has %0d bits, the netlist {bits}\", "
+                       f"$bits({name}));")
+    netlist += ["      integer changes;",
+                "      initial changes = 0;",
+                f"      always @({' or '.join(outputs)}) changes = changes + 1;",
+                "      initial $display(\"GATES netlist %m\");",
+                "      final $display(\"GATES changes %m %0d\", changes);"]
+
+    if not built:
+        lines += [line[2:] for line in netlist]
+    else:
+        match = " && ".join(f"{name} == {value}" for name, value in built)
+        values = ", ".join(f"{name} %0d" for name, _ in built)
+        lines += ["  generate", f"    if ({match}) begin : netlist"] + netlist
+        lines += ["    end else begin : rtl",
+                  f"      {module}_rtl #(",
+                  ",\n".join(f"          .{name}({name})" for name, _ in built),
+                  "      ) u_rtl (", connections, "      );",
+                  f"      initial $display(\"GATES rtl %m {values}\", "
+                  f"{', '.join(name for name, _ in built)});",
+                  "    end", "  endgenerate"]
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
 
 
-def prepare(args, folder):
-    """Renamed netlist, its wrapper and the file list without the unit's RTL."""
-    with open(args.netlist) as handle:
-        text = handle.read()
-    ports = netlist_ports(text, args.module)
-    renamed, count = re.subn(rf"^module\s+{re.escape(args.module)}\s*\(",
-                             f"module {args.module}_netlist (", text, flags=re.M)
-    if count != 1:
-        raise SystemExit(f"module {args.module} defined {count} times in the netlist")
-    params = [tuple(item.split("=", 1)) for item in args.param]
+def built_parameters(module, rtl, overrides):
+    """Every parameter of the unit with the value the netlist was built with."""
+    header = re.search(rf"^module\s+{re.escape(module)}\b.*?^\);", rtl, re.M | re.S)
+    values = dict(header_parameters(header.group(0)) if header else [])
+    for name, value in overrides:
+        if name not in values:
+            raise SystemExit(f"{module} has no parameter {name}")
+        values[name] = value
+    for name, value in values.items():
+        if not re.fullmatch(r"-?[0-9]+", value):
+            raise SystemExit(f"{module}: parameter {name} = {value} is not a plain number")
+    return list(values.items())
 
-    os.makedirs(folder, exist_ok=True)
-    netlist = os.path.join(folder, "netlist.v")
-    changed = write(netlist, renamed)
-    with open(os.path.join(ROOT, "rtl", f"{args.module}.v")) as handle:
-        header = handle.read()
-    changed |= write(os.path.join(folder, "wrapper.v"), wrapper(args.module, header, ports, params))
 
-    top, sources, rest = bench_sources()
+def macro_models(text):
+    """Models of the ASAP7 macros the netlist instantiates."""
+    models = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "macros", "*.v"))):
+        name = os.path.basename(path)[:-2]
+        if re.search(rf"^\s*{re.escape(name)}\s", text, re.M):
+            models.append(path)
+    return models
+
+
+def prepare(args, folder, bench, top, sources):
+    """Renamed netlist, its wrapper and the source list with them in place of the unit's RTL."""
     if sources[:2] != ["-f", "rtl/sbd.f"]:
-        raise SystemExit(f"unexpected source list of the top-level bench: {sources[:2]}")
+        raise SystemExit(f"unexpected source list of the testbench: {sources[:2]}")
     rtl = file_list("rtl/sbd.f")
     unit_rtl = f"rtl/{args.module}.v"
     if unit_rtl not in rtl:
         raise SystemExit(f"{unit_rtl} is not in rtl/sbd.f")
+    rtl_modules = set()
+    for path in rtl:
+        if path.endswith(".v"):
+            with open(os.path.join(ROOT, path)) as handle:
+                rtl_modules.update(MODULE.findall(handle.read()))
+
+    with open(args.netlist) as handle:
+        text = handle.read()
+    ports = netlist_ports(text, args.module)
+    renamed = rename_modules(text, args.module, rtl_modules)
+    with open(os.path.join(ROOT, unit_rtl)) as handle:
+        unit_text = handle.read()
+    overrides = [tuple(item.split("=", 1)) for item in args.param]
+    built = built_parameters(args.module, unit_text, overrides)
+
+    os.makedirs(folder, exist_ok=True)
+    files = {"netlist.v": renamed, "wrapper.v": wrapper(args.module, unit_text, ports, built)}
+    if built:
+        files["rtl.v"] = re.sub(rf"^module\s+{re.escape(args.module)}\b",
+                                f"module {args.module}_rtl", unit_text, flags=re.M)
+    changed = False
+    for name, content in files.items():
+        changed |= write(os.path.join(folder, name), content)
+
     listed = [line for line in rtl if line != unit_rtl]
-    listed += [os.path.abspath(netlist), os.path.abspath(os.path.join(folder, "wrapper.v"))]
-    listed += [os.path.abspath(path) for path in args.cells]
+    listed += [os.path.join(folder, name) for name in files]
+    extra = list(args.cells) + macro_models(text)
+    listed += [os.path.abspath(path) for path in extra]
     source_file = os.path.join(folder, "sources.f")
     changed |= write(source_file, "\n".join(listed) + "\n")
 
     # The build helper may not look into the source list, so a new netlist
     # or cell model clears the old binary here.
-    binary = os.path.join(folder, "tb", "obj", "V" + top)
+    binary = os.path.join(bench, "obj", "V" + top)
     if os.path.exists(binary):
-        built = os.path.getmtime(binary)
-        if changed or any(os.path.getmtime(path) > built for path in args.cells):
+        built_at = os.path.getmtime(binary)
+        if changed or any(os.path.getmtime(path) > built_at for path in extra):
             os.remove(binary)
-    return top, ["-f", os.path.relpath(source_file, ROOT)] + sources[2:], rest
+    return ["-f", os.path.relpath(source_file, ROOT)] + sources[2:]
+
+
+def top_case(args, folder, name):
+    """One case of dv/tests/run.py on the netlist bench, as (error, sim.log)."""
+    run.CASES = os.path.join(folder, "cases")
+    cases = run.all_cases()
+    if name not in cases:
+        return f"unknown case {name}", None
+    _, error = run.generate((name, cases[name]))
+    if error:
+        return error, None
+    top, sources, rest = captured_build(lambda: run.build(False))
+    bench = os.path.join(folder, "tb")
+    sources = prepare(args, folder, bench, top, sources)
+    binary = timed_build(ROOT, bench, top, sources, *rest)
+    if binary is None:
+        return f"testbench build, see {os.path.relpath(folder, ROOT)}/tb/build.log", None
+    _, error = run.simulate((name, binary))
+    return error, os.path.join(run.CASES, name, "sim.log")
+
+
+def loop_case(args, folder, suite, name):
+    """One case of a closed-loop suite on the netlist bench, as (error, sim.log)."""
+    script = os.path.join(TESTS, f"{suite}.py")
+    if not os.path.exists(script):
+        return f"unknown suite {suite}", None
+    loop.BUILD = os.path.join(folder, "loop")
+    top, sources, rest = captured_build(LOOP_BUILD)
+    sources = prepare(args, folder, loop.BUILD, top, sources)
+    loop.build = lambda: timed_build(ROOT, loop.BUILD, top, sources, *rest)
+
+    # loop.py runs as a module here, since a second copy would build the RTL bench
+    argv = sys.argv
+    try:
+        if suite == "loop":
+            if name not in loop.CASES:
+                return f"unknown case {name}", None
+            status = loop.run_cases([name], loop.run_case)
+        else:
+            sys.argv = [script, "--only", name]
+            runpy.run_path(script, run_name="__main__")
+            status = 0
+    except SystemExit as stop:
+        status = stop.code
+    finally:
+        sys.argv = argv
+    log = os.path.join(loop.BUILD, "cases", name, "sim.log")
+    return (None if status == 0 else f"{suite} exit {status}"), log
+
+
+def activity(log):
+    """Instances on the netlist, instances kept on RTL and output changes, from a sim.log."""
+    on_netlist, on_rtl, changes = [], [], 0
+    if log and os.path.exists(log):
+        with open(log) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) >= 3 and words[0] == "GATES":
+                    if words[1] == "netlist":
+                        on_netlist.append(words[2])
+                    elif words[1] == "rtl":
+                        on_rtl.append(f"{words[2]} ({' '.join(words[3:])})")
+                    elif words[1] == "changes" and len(words) == 4:
+                        changes += int(words[3])
+    return on_netlist, on_rtl, changes
 
 
 def main():
@@ -138,43 +297,47 @@ def main():
     parser.add_argument("--module", required=True, help="unit replaced by its netlist")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--param", nargs="*", default=[], metavar="NAME=VALUE",
-                        help="parameters the netlist was synthesized with")
+                        help="parameters the netlist was built with")
     parser.add_argument("--cells", nargs="+", required=True, help="cell models")
-    parser.add_argument("--only", nargs="+", required=True, metavar="NAME")
+    parser.add_argument("--folder", required=True, help="build folder of this netlist")
+    parser.add_argument("--case", required=True, nargs="+", metavar="[SUITE:]NAME",
+                        help="case of dv/tests/run.py, or SUITE:NAME of a closed-loop suite")
     args = parser.parse_args()
 
     for path in [args.netlist] + args.cells:
         if not os.path.exists(path):
             print(f"FAIL missing {path}")
             return 1
-    folder = os.path.join(ROOT, "build", "gates", f"top_{args.module}")
-    top, sources, rest = prepare(args, folder)
+    folder = os.path.abspath(args.folder)
 
-    cases = run.all_cases()
-    missing = [name for name in args.only if name not in cases]
-    if missing:
-        print(f"FAIL unknown case {' '.join(missing)}")
-        return 1
     failures = 0
-    for name in args.only:
-        _, error = run.generate((name, cases[name]))
+    for case in args.case:
+        start = time.time()
+        BUILD_SECONDS.clear()
+        suite, _, name = case.rpartition(":")
+        try:
+            error, log = (loop_case(args, folder, suite, name) if suite
+                          else top_case(args, folder, name))
+        except SystemExit as stop:
+            error, log = str(stop.code), None
+        on_netlist, on_rtl, changes = activity(log)
+        if not error and not on_netlist:
+            error = "no instance took the netlist"
+        elif not error and changes < MIN_CHANGES:
+            error = f"the netlist outputs changed {changes} times, the case does not run the unit"
+        elapsed = time.time() - start
+        built = sum(BUILD_SECONDS)
+        times = f"build {built:.0f} s, simulation and checks {elapsed - built:.0f} s"
+        for kept in on_rtl:
+            print(f"  RTL kept in {kept}, the netlist has other parameters")
+        for path in on_netlist:
+            print(f"  netlist in {path}")
         if error:
-            print(f"FAIL {name} {error}")
             failures += 1
-    if failures:
-        return 1
-
-    binary = run.verilator_build(ROOT, os.path.join(folder, "tb"), top, sources, *rest)
-    if binary is None:
-        print(f"FAIL testbench build, see {os.path.relpath(folder, ROOT)}/tb/build.log")
-        return 1
-    for name in args.only:
-        _, error = run.simulate((name, binary))
-        if error:
-            failures += 1
-            print(f"FAIL {name} {error}")
+            print(f"FAIL {case} with the {args.module} netlist: {error} ({times})")
         else:
-            print(f"PASS {name} with the {args.module} netlist")
+            print(f"PASS {case} with the {args.module} netlist in {len(on_netlist)} instances, "
+                  f"{changes} output changes ({times})")
     return 1 if failures else 0
 
 

@@ -71,7 +71,9 @@ units only, and the known issues below list what is missing or below target.
 | `make mutants` | Runs every row of the mutant table on a copy of the RTL |
 | `make synth SYN_TOP=sbd_chain` | ASAP7 synthesis of one module (here one chain) and timing at both corners |
 | `make pnr` | Layout of the units listed in the Makefile, one after the other, and a summary of their reports |
-| `make gates`, `make gates-top` | Gate-level reset check from X, and one top-level case with a unit netlist |
+| `make gates` | Gate-level reset check from X in Icarus, with the routed register block and sequencer where their layouts have finished |
+| `make gates-top GATES_TOP_UNIT=regs` | The case chosen for one layout unit in `dv/gates/gates.mk`, run with the unit's routed netlist in place of its RTL |
+| `make gates-layouts` | The same for every unit found in `PNR_DIR`, with a verdict per unit and a count |
 
 CI runs `.ci/run`, which installs the Python packages it needs and calls
 `make lint elab formal mutants coverage test`. The test target prints its
