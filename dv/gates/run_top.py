@@ -168,6 +168,59 @@ def built_parameters(module, rtl, overrides):
     return list(values.items())
 
 
+BIND = re.compile(r"^bind\s+(\w+)\s+\w+\s+(\w+)\s*\((.*?)\);[ \t]*\n?", re.M | re.S)
+PATH = re.compile(r"(?<![.\w'$])([A-Za-z_]\w*(?:\[[^\]]*\])?(?:\.[A-Za-z_]\w*(?:\[[^\]]*\])?)+)")
+NAME = re.compile(r"(?<![.\w'$`])([A-Za-z_]\w*)")
+INSTANCE = re.compile(r"^\s*(sbd_\w+)\s*(?:#\s*\(.*?\)\s*)?(\w+)\s*\(", re.M | re.S)
+
+
+def instances(module, cache={}):
+    """Instance name to module of the RTL of module."""
+    if module not in cache:
+        path = os.path.join(ROOT, "rtl", f"{module}.v")
+        text = open(path).read() if os.path.exists(path) else ""
+        cache[module] = {name: kind for kind, name in INSTANCE.findall(text)}
+    return cache[module]
+
+
+def reads_inside(target, connections, module, ports):
+    """Whether a bind on target reads a signal inside module, which the netlist no longer has."""
+    if target == module:
+        names = set(NAME.findall(re.sub(r"\.\w+\s*\(", "(", connections)))
+        return bool(names - set(ports))
+    for path in PATH.findall(connections):
+        current = target
+        for part in [re.sub(r"\[.*", "", step) for step in path.split(".")][:-1]:
+            current = instances(current).get(part, current)
+            if current == module:
+                return True
+    return False
+
+
+def checker_sources(sources, folder, module, ports):
+    """Checker files without the binds that read inside module, and what was left out."""
+    kept, dropped = [], []
+    for path in sources:
+        if path.startswith("-") or not path.startswith("dv/checkers/"):
+            kept.append(path)
+            continue
+        with open(os.path.join(ROOT, path)) as handle:
+            text = handle.read()
+        removed = [match for match in BIND.finditer(text)
+                   if reads_inside(match.group(1), match.group(3), module, ports)]
+        if not removed:
+            kept.append(path)
+            continue
+        for match in reversed(removed):
+            text = text[:match.start()] + text[match.end():]
+            dropped.append(f"{match.group(2)} on {match.group(1)}")
+        copy = os.path.join(folder, "checkers", os.path.basename(path))
+        os.makedirs(os.path.dirname(copy), exist_ok=True)
+        write(copy, text)
+        kept.append(os.path.relpath(copy, ROOT))
+    return kept, dropped
+
+
 def macro_models(text):
     """Models of the ASAP7 macros the netlist instantiates."""
     models = []
@@ -224,7 +277,11 @@ def prepare(args, folder, bench, top, sources):
         built_at = os.path.getmtime(binary)
         if changed or any(os.path.getmtime(path) > built_at for path in extra):
             os.remove(binary)
-    return ["-f", os.path.relpath(source_file, ROOT)] + sources[2:]
+    checkers, dropped = checker_sources(sources[2:], folder, args.module,
+                                        [name for _, _, name in ports])
+    for bind in dropped:
+        print(f"  checker {bind} left out, it reads inside {args.module}")
+    return ["-f", os.path.relpath(source_file, ROOT)] + checkers
 
 
 def top_case(args, folder, name):
