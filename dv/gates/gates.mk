@@ -46,10 +46,10 @@ gates-synth-unit:
 # Reset from X in Icarus. Every check names its netlists, the sub-modules
 # that stay empty shells with floating outputs and, where it is not
 # tb_gates_<check>, its bench. Black boxes filled by a netlist without
-# parameters are named in GATES_PLAIN. The register block and the sequencer drive
-# control outputs and have layouts, so their checks take the routed netlist
-# once the layout has finished in PNR_DIR. Any netlist can also be given on
-# the command line (GATES_NETLISTS.sequencer=...).
+# parameters are named in GATES_PLAIN. The register block and the sequencer
+# drive control outputs and have layouts, so their checks take the routed
+# netlist once the layout has finished in PNR_DIR. Any netlist can also be
+# given on the command line (GATES_NETLISTS.sequencer=...).
 GATES_CHECKS             = top regs actuator sequencer
 GATES_NETLISTS.top       = $(call gates_netlist,top)
 GATES_SHELLS.top         = sbd_chain sbd_engine
