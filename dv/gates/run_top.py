@@ -178,7 +178,10 @@ def instances(module, cache={}):
     """Instance name to module of the RTL of module."""
     if module not in cache:
         path = os.path.join(ROOT, "rtl", f"{module}.v")
-        text = open(path).read() if os.path.exists(path) else ""
+        text = ""
+        if os.path.exists(path):
+            with open(path) as handle:
+                text = handle.read()
         cache[module] = {name: kind for kind, name in INSTANCE.findall(text)}
     return cache[module]
 
