@@ -123,6 +123,24 @@ GATES_CASE.solver_update = loop_cases:adapt_solution
 GATES_CASE.solver_ctrl   = loop_cases:adapt_solution
 GATES_CASE.solver_mac    = loop_cases:adapt_solution
 GATES_CASE.rsqrt         = loop_cases:adapt_solution
+GATES_CASE.cfr_peak      = dir_isolated_peak
+GATES_CASE.cfr_alpha     = dir_isolated_peak
+GATES_CASE.tablegen_terms = loop_corners:corner_verify_discard
+GATES_CASE.tablegen_norm  = loop_corners:corner_verify_discard
+GATES_CASE.tablegen_clamp = loop_corners:corner_verify_discard
+GATES_CASE.align_ctrl    = loop_cases:adapt_tap_sets
+GATES_CASE.align_sums    = loop_cases:adapt_tap_sets
+GATES_CASE.align_gain    = loop_cases:adapt_tap_sets
+GATES_CASE.align_result  = loop_cases:adapt_tap_sets
+GATES_CASE.ram_sp        = loop_cases:adapt_tap_sets
+GATES_CASE.pass_scale    = loop_cases:adapt_solution
+GATES_CASE.pass_mul      = loop_cases:adapt_solution
+GATES_CASE.pass_sum      = loop_cases:adapt_solution
+GATES_CASE.refine_ctrl   = loop_cases:adapt_solution
+
+# Units laid out at a reduced size match no instance of the block, so their
+# netlists cannot stand in for RTL. gates-layouts names them as not run.
+GATES_REDUCED = act_lane cfr_pulse cfr_subtract xcorr corr_operands pass_core coef_store
 
 GATES_TOP_CELLS   = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATES_CELLS)) dv/gates/asap7_flops.v
 GATES_TOP_CASES   = $(GATES_CASE.$(GATES_TOP_UNIT))
@@ -151,9 +169,11 @@ gates-layouts:
 	units="$(notdir $(patsubst %/,%,$(wildcard $(PNR_DIR)/*/)))"; \
 	test -n "$$units" || { echo "FAIL no layout unit in $(PNR_DIR)"; exit 1; }; \
 	mkdir -p $(GATES_DIR); passed=0; failed=0; \
-	for unit in $$units; do \
+	skipped=0; for unit in $$units; do \
+	  if echo " $(GATES_REDUCED) " | grep -q " $$unit "; then \
+	    echo "NOT RUN $$unit: laid out at a reduced size"; skipped=$$((skipped + 1)); continue; fi; \
 	  if $(MAKE) --no-print-directory gates-top GATES_TOP_UNIT=$$unit > $(GATES_DIR)/top_$$unit.txt 2>&1; \
 	    then verdict=PASS; passed=$$((passed + 1)); else verdict=FAIL; failed=$$((failed + 1)); fi; \
 	  echo "$$verdict $$unit $$(grep -h '^\(PASS\|FAIL\) ' $(GATES_DIR)/top_$$unit.txt | tail -1 | cut -d' ' -f2-)"; \
 	done; \
-	echo "$$passed passed, $$failed failed"; test $$failed = 0
+	echo "$$passed passed, $$failed failed, $$skipped not run at a reduced size"; test $$failed = 0
