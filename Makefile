@@ -7,7 +7,7 @@ RTL_MACRO_F := rtl/sbd_asap7.f
 MACRO_MODELS = $(wildcard dv/macros/*.v)
 RTL_SOURCES  = $(filter %.v,$(shell cat $(RTL_F)))
 
-.PHONY: all lint elab test synth pnr pnr-unit mutants clean
+.PHONY: all lint elab test synth pnr pnr-unit pnr-sta mutants clean
 
 all: lint elab test
 
@@ -124,6 +124,17 @@ pnr-unit:
 	  SBD_PARAMS="$(wordlist 2,100,$(PNR_UNIT.$(UNIT)))" $(if $(PNR_UTIL.$(UNIT)),CORE_UTILIZATION=$(PNR_UTIL.$(UNIT))) \
 	  $(PNR_STEP) > $(PNR_DIR)/$(UNIT)/flow.txt 2>&1; \
 	  echo $$? > $(PNR_DIR)/$(UNIT)/flow.status
+
+# Netlist timing of one unit after PNR_STEP=synth, to find cuts that cannot
+# close before the unit goes to layout
+PNR_RESULTS = $(PNR_DIR)/$(UNIT)/results/asap7/$(word 1,$(PNR_UNIT.$(UNIT)))/base
+
+pnr-sta:
+	test -n "$(PNR_UNIT.$(UNIT))" || { echo "unknown layout unit $(UNIT)"; exit 1; }
+	set -o pipefail; SBD_TOP=$(word 1,$(PNR_UNIT.$(UNIT))) SBD_NETLIST=$(PNR_RESULTS)/1_2_yosys.v \
+	  SBD_SDC=$(CURDIR)/syn/constraint.sdc SBD_STAGE=synth SBD_WC_LIBS="$(SYN_WC_LIBS)" SBD_BC_LIBS="$(SYN_BC_LIBS)" \
+	  sta -no_init -exit syn/sta.tcl | tee $(PNR_DIR)/$(UNIT)/sta.txt
+	grep -q "^worst slack max" $(PNR_DIR)/$(UNIT)/sta.txt
 
 include dv/gates/gates.mk
 include dv/mutants/mutants.mk
