@@ -452,6 +452,7 @@ instantiates them.
        sbd_solver_load            scaling and rounding of A and b
        sbd_ram_1r1w               matrix RAM
        sbd_solver_vec             vector file of the substitutions
+       sbd_solver_cache           operand stage, row cache and sum buffer
        sbd_solver_mac             complex MAC
        sbd_rsqrt                  pivot reciprocal square root
        sbd_solver_update          damped update and x0 readback

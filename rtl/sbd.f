@@ -45,6 +45,7 @@ rtl/sbd_solver_norm.v
 rtl/sbd_solver_exp_min.v
 rtl/sbd_solver_load.v
 rtl/sbd_solver_mac.v
+rtl/sbd_solver_cache.v
 rtl/sbd_solver_ctrl.v
 rtl/sbd_solver_vec.v
 rtl/sbd_solver_update.v

@@ -41,7 +41,6 @@ module sbd_solver (
   localparam integer EXP_W = 9;
   localparam integer SHIFT_W = 5;
   localparam integer ADDR_W = 9;
-  localparam integer TBUF_W = 40;
   localparam integer COEF_W = 18;
   localparam integer V_W = 35;
   localparam integer RSQRT_IN_W = 34;
@@ -50,28 +49,9 @@ module sbd_solver (
   localparam integer RECIP_DROP = RSQRT_FRAC + 2 - RECIP_W;
   localparam integer RSQRT_EXP_W = 5;
   localparam integer TAG_W = 17;
-  localparam integer MU_SPLIT = 14;
-
-  localparam signed [OP_W-1:0] ONE = 1 << 15;
-
-  // Operand sources
-  localparam [2:0] A_RAM = 3'd1;
-  localparam [2:0] A_VEC = 3'd2;
-  localparam [2:0] A_TBUF = 3'd3;
-  localparam [2:0] A_SUM = 3'd4;
-  localparam [2:0] A_MU_HIGH = 3'd5;
-  localparam [2:0] A_MU_LOW = 3'd6;
-  localparam [2:0] B_RAM = 3'd1;
-  localparam [2:0] B_CACHE = 3'd2;
-  localparam [2:0] B_VEC = 3'd3;
-  localparam [2:0] B_RECIP = 3'd4;
-  localparam [2:0] B_MU = 3'd5;
 
   // Result kinds
   localparam [2:0] K_PIVOT = 3'd0;
-  localparam [2:0] K_OFF = 3'd1;
-  localparam [2:0] K_FACTOR = 3'd2;
-  localparam [2:0] K_SUM = 3'd3;
   localparam [2:0] K_VEC = 3'd4;
   localparam [2:0] K_MU_HIGH = 3'd5;
   localparam [2:0] K_MU_LOW = 3'd6;
@@ -121,7 +101,7 @@ module sbd_solver (
   wire sub_done;
   wire x0_capture;
   wire rsqrt_user;
-  reg factor_wr_en_reg;
+  wire factor_wr_en;
 
   sbd_solver_ctrl #(
       .N          (N),
@@ -160,7 +140,7 @@ module sbd_solver (
       .ram_rd_en     (ram_rd_en),
       .ram_rd_addr   (ram_rd_addr),
       .pipe_busy     (pipe_busy),
-      .factor_busy   (factor_wr_en_reg),
+      .factor_busy   (factor_wr_en),
       .update_busy   (update_busy),
       .mac_out_valid (mac_out_valid),
       .pivot_valid   (pivot_valid),
@@ -220,10 +200,10 @@ module sbd_solver (
   );
 
   // Matrix RAM, A then U in place
-  reg [ADDR_W-1:0] factor_wr_addr_reg;
-  reg [2*OP_W-1:0] factor_wr_data_reg;
+  wire [ADDR_W-1:0] factor_wr_addr;
+  wire [2*OP_W-1:0] factor_wr_data;
   wire [2*OP_W-1:0] ram_rd_data;
-  wire ram_wr_en = load_ram_wr_en || factor_wr_en_reg;
+  wire ram_wr_en = load_ram_wr_en || factor_wr_en;
 
   sbd_ram_1r1w #(
       .DEPTH (ENTRIES),
@@ -232,44 +212,21 @@ module sbd_solver (
   ) u_matrix (
       .clk    (clk),
       .wr_en  (ram_wr_en),
-      .wr_addr(load_ram_wr_en ? load_ram_wr_addr : factor_wr_addr_reg),
-      .wr_data(load_ram_wr_en ? load_ram_wr_data : factor_wr_data_reg),
+      .wr_addr(load_ram_wr_en ? load_ram_wr_addr : factor_wr_addr),
+      .wr_data(load_ram_wr_en ? load_ram_wr_data : factor_wr_data),
       .rd_en  (ram_rd_en),
       .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)
   );
 
   // Operation stage, aligned with the RAM data
-  reg op_valid_reg;
-  reg [2:0] op_a_sel_reg;
-  reg [2:0] op_b_sel_reg;
-  reg op_conj_reg;
-  reg op_negate_reg;
-  reg op_first_reg;
-  reg op_last_reg;
-  reg op_cache_wr_reg;
-  reg [4:0] op_index_reg;
-  reg [TAG_W-1:0] op_tag_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      op_valid_reg <= 1'b0;
-    end else begin
-      op_valid_reg <= issue_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    op_a_sel_reg    <= issue_a_sel;
-    op_b_sel_reg    <= issue_b_sel;
-    op_conj_reg     <= issue_conj;
-    op_negate_reg   <= issue_negate;
-    op_first_reg    <= issue_first;
-    op_last_reg     <= issue_last;
-    op_cache_wr_reg <= issue_cache_wr && issue_valid;
-    op_index_reg    <= issue_index;
-    op_tag_reg      <= issue_tag;
-  end
+  wire op_valid;
+  wire op_conj;
+  wire op_negate;
+  wire op_first;
+  wire op_last;
+  wire [4:0] op_index;
+  wire [TAG_W-1:0] op_tag;
 
   // Vector file
   wire [OP_W-1:0] vec_aligned_i;
@@ -311,7 +268,7 @@ module sbd_solver (
       .sub_norm       (sub_norm),
       .result_exp     (result_exp),
       .result_zero    (result_zero),
-      .op_index       (op_index_reg),
+      .op_index       (op_index),
       .op_aligned_i   (vec_aligned_i),
       .op_aligned_q   (vec_aligned_q),
       .op_init_i      (vec_init_i),
@@ -326,107 +283,69 @@ module sbd_solver (
       .file_exp       (file_exp)
   );
 
-  // Operands
-  reg signed [OP_W-1:0] cache_i_reg[0:N-1];
-  reg signed [OP_W-1:0] cache_q_reg[0:N-1];
-  reg signed [TBUF_W-1:0] tbuf_i_reg[0:N-1];
-  reg signed [TBUF_W-1:0] tbuf_q_reg[0:N-1];
+  // Operands, row cache and sum buffer
+  wire [OP_W-1:0] mac_a_i;
+  wire [OP_W-1:0] mac_a_q;
+  wire [OP_W-1:0] mac_b_i;
+  wire [OP_W-1:0] mac_b_q;
+  wire [ACC_W-1:0] init_i;
+  wire [ACC_W-1:0] init_q;
 
-  wire signed [OP_W-1:0] ram_i = ram_rd_data[OP_W-1:0];
-  wire signed [OP_W-1:0] ram_q = ram_rd_data[2*OP_W-1:OP_W];
-  wire signed [TBUF_W-1:0] tbuf_i = tbuf_i_reg[op_index_reg] >>> recip_shift;
-  wire signed [TBUF_W-1:0] tbuf_q = tbuf_q_reg[op_index_reg] >>> recip_shift;
-  wire [VEC_W-MU_SPLIT-1:0] mu_high_i = op_vec_i[VEC_W-1:MU_SPLIT];
-  wire [VEC_W-MU_SPLIT-1:0] mu_high_q = op_vec_q[VEC_W-1:MU_SPLIT];
-
-  function automatic [OP_W-1:0] clamp_op;
-    input signed [TBUF_W-1:0] value;
-    begin
-      if (value > (1 <<< (OP_W - 1)) - 1) begin
-        clamp_op = {1'b0, {(OP_W - 1) {1'b1}}};
-      end else if (value < -(1 <<< (OP_W - 1))) begin
-        clamp_op = {1'b1, {(OP_W - 1) {1'b0}}};
-      end else begin
-        clamp_op = value[OP_W-1:0];
-      end
-    end
-  endfunction
-
-  reg [OP_W-1:0] mac_a_i;
-  reg [OP_W-1:0] mac_a_q;
-  reg [OP_W-1:0] mac_b_i;
-  reg [OP_W-1:0] mac_b_q;
-
-  always @(*) begin
-    case (op_a_sel_reg)
-      A_RAM: begin
-        mac_a_i = ram_i;
-        mac_a_q = ram_q;
-      end
-      A_VEC: begin
-        mac_a_i = vec_aligned_i;
-        mac_a_q = vec_aligned_q;
-      end
-      A_TBUF: begin
-        mac_a_i = clamp_op(tbuf_i);
-        mac_a_q = clamp_op(tbuf_q);
-      end
-      A_SUM: begin
-        mac_a_i = norm_i;
-        mac_a_q = norm_q;
-      end
-      A_MU_HIGH: begin
-        mac_a_i = {{(OP_W - VEC_W + MU_SPLIT) {mu_high_i[VEC_W-MU_SPLIT-1]}}, mu_high_i};
-        mac_a_q = {{(OP_W - VEC_W + MU_SPLIT) {mu_high_q[VEC_W-MU_SPLIT-1]}}, mu_high_q};
-      end
-      A_MU_LOW: begin
-        mac_a_i = {{(OP_W - MU_SPLIT) {1'b0}}, op_vec_i[MU_SPLIT-1:0]};
-        mac_a_q = {{(OP_W - MU_SPLIT) {1'b0}}, op_vec_q[MU_SPLIT-1:0]};
-      end
-      default: begin
-        mac_a_i = {OP_W{1'b0}};
-        mac_a_q = {OP_W{1'b0}};
-      end
-    endcase
-    case (op_b_sel_reg)
-      B_RAM: begin
-        mac_b_i = ram_i;
-        mac_b_q = ram_q;
-      end
-      B_CACHE: begin
-        mac_b_i = cache_i_reg[op_index_reg];
-        mac_b_q = cache_q_reg[op_index_reg];
-      end
-      B_VEC: begin
-        mac_b_i = vec_aligned_i;
-        mac_b_q = vec_aligned_q;
-      end
-      B_RECIP: begin
-        mac_b_i = {1'b0, recip};
-        mac_b_q = {OP_W{1'b0}};
-      end
-      B_MU: begin
-        mac_b_i = {2'b00, mu};
-        mac_b_q = {OP_W{1'b0}};
-      end
-      default: begin
-        mac_b_i = ONE;
-        mac_b_q = {OP_W{1'b0}};
-      end
-    endcase
-  end
-
-  // Sum start of a substitution row
-  wire init_sum = op_first_reg && op_tag_reg[TAG_W-1-:3] == K_SUM;
-  wire [ACC_W-1:0] init_i = init_sum ? vec_init_i : {ACC_W{1'b0}};
-  wire [ACC_W-1:0] init_q = init_sum ? vec_init_q : {ACC_W{1'b0}};
-
-  always @(posedge clk) begin
-    if (op_cache_wr_reg) begin
-      cache_i_reg[op_index_reg] <= ram_i;
-      cache_q_reg[op_index_reg] <= ram_q;
-    end
-  end
+  sbd_solver_cache #(
+      .N          (N),
+      .OP_W       (OP_W),
+      .ACC_W      (ACC_W),
+      .VEC_W      (VEC_W),
+      .ADDR_W     (ADDR_W),
+      .TAG_W      (TAG_W),
+      .RECIP_W    (RECIP_W),
+      .RSQRT_EXP_W(RSQRT_EXP_W)
+  ) u_cache (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .issue_valid   (issue_valid),
+      .issue_a_sel   (issue_a_sel),
+      .issue_b_sel   (issue_b_sel),
+      .issue_conj    (issue_conj),
+      .issue_negate  (issue_negate),
+      .issue_first   (issue_first),
+      .issue_last    (issue_last),
+      .issue_cache_wr(issue_cache_wr),
+      .issue_index   (issue_index),
+      .issue_tag     (issue_tag),
+      .ram_rd_data   (ram_rd_data),
+      .vec_aligned_i (vec_aligned_i),
+      .vec_aligned_q (vec_aligned_q),
+      .vec_init_i    (vec_init_i),
+      .vec_init_q    (vec_init_q),
+      .op_vec_i      (op_vec_i),
+      .op_vec_q      (op_vec_q),
+      .norm_i        (norm_i),
+      .norm_q        (norm_q),
+      .recip         (recip),
+      .recip_shift   (recip_shift),
+      .mu            (mu),
+      .mac_out_valid (mac_out_valid),
+      .mac_out_i     (mac_out_i),
+      .mac_out_q     (mac_out_q),
+      .mac_out_tag   (mac_out_tag),
+      .op_valid      (op_valid),
+      .op_conj       (op_conj),
+      .op_negate     (op_negate),
+      .op_first      (op_first),
+      .op_last       (op_last),
+      .op_index      (op_index),
+      .op_tag        (op_tag),
+      .mac_a_i       (mac_a_i),
+      .mac_a_q       (mac_a_q),
+      .mac_b_i       (mac_b_i),
+      .mac_b_q       (mac_b_q),
+      .init_i        (init_i),
+      .init_q        (init_q),
+      .factor_wr_en  (factor_wr_en),
+      .factor_wr_addr(factor_wr_addr),
+      .factor_wr_data(factor_wr_data)
+  );
 
   wire mac_busy;
 
@@ -437,18 +356,18 @@ module sbd_solver (
   ) u_mac (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (op_valid_reg),
+      .in_valid (op_valid),
       .in_a_i   (mac_a_i),
       .in_a_q   (mac_a_q),
       .in_b_i   (mac_b_i),
       .in_b_q   (mac_b_q),
-      .in_conj  (op_conj_reg),
-      .in_negate(op_negate_reg),
-      .in_first (op_first_reg),
-      .in_last  (op_last_reg),
+      .in_conj  (op_conj),
+      .in_negate(op_negate),
+      .in_first (op_first),
+      .in_last  (op_last),
       .in_init_i(init_i),
       .in_init_q(init_q),
-      .in_tag   (op_tag_reg),
+      .in_tag   (op_tag),
       .out_valid(mac_out_valid),
       .out_i    (mac_out_i),
       .out_q    (mac_out_q),
@@ -456,10 +375,9 @@ module sbd_solver (
       .busy     (mac_busy)
   );
 
-  assign pipe_busy = op_valid_reg || mac_busy;
+  assign pipe_busy = op_valid || mac_busy;
 
   wire [2:0] out_kind = mac_out_tag[TAG_W-1-:3];
-  wire [ADDR_W-1:0] out_addr = mac_out_tag[ADDR_W-1:0];
 
   assign pivot_valid = mac_out_valid && out_kind == K_PIVOT;
   assign pivot_bad   = mac_out_i[ACC_W-1] || mac_out_i == {ACC_W{1'b0}};
@@ -494,43 +412,6 @@ module sbd_solver (
   wire [RECIP_DROP-1:0] recip_round_unused = recip_round[RECIP_DROP-1:0];
 
   assign recip_new = recip_round[RSQRT_FRAC+1:RECIP_DROP];
-
-  // Row sums into the sum buffer, factor entries into the RAM
-  wire signed [ACC_W-1:0] factor_round_i = (mac_out_i + (1 <<< 14)) >>> 15;
-  wire signed [ACC_W-1:0] factor_round_q = (mac_out_q + (1 <<< 14)) >>> 15;
-
-  function automatic [OP_W-1:0] clamp_factor;
-    input signed [ACC_W-1:0] value;
-    begin
-      if (value > (1 <<< (OP_W - 1)) - 1) begin
-        clamp_factor = {1'b0, {(OP_W - 1) {1'b1}}};
-      end else if (value < -(1 <<< (OP_W - 1))) begin
-        clamp_factor = {1'b1, {(OP_W - 1) {1'b0}}};
-      end else begin
-        clamp_factor = value[OP_W-1:0];
-      end
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (mac_out_valid && (out_kind == K_OFF || out_kind == K_PIVOT)) begin
-      tbuf_i_reg[out_index] <= mac_out_i[TBUF_W-1:0];
-      tbuf_q_reg[out_index] <= out_kind == K_PIVOT ? {TBUF_W{1'b0}} : mac_out_q[TBUF_W-1:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      factor_wr_en_reg <= 1'b0;
-    end else begin
-      factor_wr_en_reg <= mac_out_valid && out_kind == K_FACTOR;
-    end
-  end
-
-  always @(posedge clk) begin
-    factor_wr_addr_reg <= out_addr;
-    factor_wr_data_reg <= {clamp_factor(factor_round_q), clamp_factor(factor_round_i)};
-  end
 
   // Damped update and readback
   wire frac_capture;
