@@ -137,6 +137,7 @@ GATES_CASE.pass_scale    = loop_cases:adapt_solution
 GATES_CASE.pass_mul      = loop_cases:adapt_solution
 GATES_CASE.pass_sum      = loop_cases:adapt_solution
 GATES_CASE.refine_ctrl   = loop_cases:adapt_solution
+GATES_CASE.solver_cache  = loop_cases:adapt_solution
 
 # Units laid out at a reduced size match no instance of the block, so their
 # netlists cannot stand in for RTL. gates-layouts names them as not run.
