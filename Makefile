@@ -90,6 +90,7 @@ PNR_UNIT.align_result    = sbd_align_fit_result
 PNR_UNIT.xcorr           = sbd_xcorr MACS 4
 PNR_UNIT.ram_sp          = sbd_ram_sp DEPTH 2731 WIDTH 96 ADDR_W 12
 PNR_UNIT.corr_operands   = sbd_corr_operands LANES 4 COLUMNS 8 SLOTS 8 ENTRY_W 3
+PNR_UNIT.corr_rotate     = sbd_corr_rotate
 PNR_UNIT.pass_core       = sbd_solver_pass_core N 8
 PNR_UNIT.pass_scale      = sbd_solver_pass_scale
 PNR_UNIT.pass_mul        = sbd_solver_pass_mul
@@ -100,10 +101,11 @@ PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_rea
           sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store act_lane \
           tablegen_terms tablegen_norm tablegen_clamp cfr_peak cfr_alpha cfr_pulse cfr_subtract \
           align_ctrl align_sums align_gain align_result xcorr ram_sp \
-          corr_operands pass_core pass_scale pass_mul pass_sum refine_ctrl
+          corr_operands corr_rotate pass_core pass_scale pass_mul pass_sum refine_ctrl
 # Units with many ports per cell need a larger die to fit their pins
 PNR_UTIL.engine_regs     = 30
 PNR_UTIL.corr_readback   = 12
+PNR_UTIL.corr_rotate     = 12
 PNR_UNITS      ?= $(PNR_ALL)
 # PNR_STEP=synth stops a unit after synthesis, to size it before layout
 PNR_STEP       ?= finish

@@ -443,6 +443,7 @@ instantiates them.
        sbd_corr_basis             basis columns
          sbd_isqrt                floor square root
        sbd_corr_lanes             MAC lanes and lane sum
+         sbd_corr_rotate          lane rotation and tag delay
          sbd_corr_lane            one MAC lane and its accumulators (x16)
          sbd_corr_tree            lane-sum adder tree
        sbd_corr_sums              e(n), VERIFY sums, product-mode row sums

@@ -34,6 +34,7 @@ rtl/sbd_corr_schedule.v
 rtl/sbd_corr_sums.v
 rtl/sbd_corr_tree.v
 rtl/sbd_corr_operands.v
+rtl/sbd_corr_rotate.v
 rtl/sbd_corr_lanes.v
 rtl/sbd_corr_readback.v
 rtl/sbd_correlator.v

@@ -1,8 +1,8 @@
 `include "sbd_defs.vh"
 
-// MAC lanes of the correlator with their lane-sum tree. The issue bundle of
-// each logical lane is rotated onto its physical lane, and the tags of an issue
-// are delayed to come out beside its lane sum.
+// MAC lanes of the correlator with their lane-sum tree. The rotation stage in
+// front puts the issue bundle of each logical lane onto its physical lane and
+// delays the tags of an issue to come out beside its lane sum.
 module sbd_corr_lanes #(
     parameter LANES     = 16,
     parameter PART_W    = 18,
@@ -42,6 +42,51 @@ module sbd_corr_lanes #(
   localparam integer CPLX_W = 2 * PART_W;
   localparam integer PROD_W = 2 * PART_W + 1;
 
+  // Rotation and tags
+  wire [LANES-1:0] lane_file;
+  wire [2*LANES-1:0] lane_limb;
+  wire [LANES-1:0] lane_conj;
+  wire [LANES*CPLX_W-1:0] lane_a;
+  wire [LANES*CPLX_W-1:0] lane_b;
+  wire [LANES-1:0] lane_clear;
+  wire [LANES-1:0] lane_issue_sum;
+  wire [LANES-1:0] lane_rd_en;
+
+  sbd_corr_rotate #(
+      .LANES    (LANES),
+      .PART_W   (PART_W),
+      .SLOTS    (SLOTS),
+      .TAG_W    (TAG_W),
+      .TAG_DELAY(TAG_DELAY)
+  ) u_rotate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rot        (rot),
+      .issue_file (issue_file),
+      .issue_limb (issue_limb),
+      .issue_conj (issue_conj),
+      .issue_a    (issue_a),
+      .issue_b    (issue_b),
+      .issue_entry(issue_entry),
+      .issue_acc  (issue_acc),
+      .issue_clear(issue_clear),
+      .issue_sum  (issue_sum),
+      .tag_in     (tag_in),
+      .rd_en      (rd_en),
+      .rd_lane    (rd_lane),
+      .lane_file  (lane_file),
+      .lane_limb  (lane_limb),
+      .lane_conj  (lane_conj),
+      .lane_a     (lane_a),
+      .lane_b     (lane_b),
+      .lane_entry (lane_issue_entry),
+      .lane_acc   (lane_issue_acc),
+      .lane_clear (lane_clear),
+      .lane_sum   (lane_issue_sum),
+      .lane_rd_en (lane_rd_en),
+      .tag_out    (tag_out)
+  );
+
   // Lanes
   wire [LANES-1:0] lane_sum;
   wire [LANES*PROD_W-1:0] lane_re;
@@ -50,12 +95,6 @@ module sbd_corr_lanes #(
   genvar phys;
   generate
     for (phys = 0; phys < LANES; phys = phys + 1) begin : g_lane
-      localparam [LANE_W-1:0] PHYS = phys;
-      wire [LANE_W-1:0] logical = PHYS - rot;
-
-      assign lane_issue_acc[phys] = issue_acc[logical];
-      assign lane_issue_entry[phys*ENTRY_W+:ENTRY_W] = issue_entry[logical*ENTRY_W+:ENTRY_W];
-
       sbd_corr_lane #(
           .PART_W (PART_W),
           .ACC_W  (ACC_W),
@@ -65,16 +104,16 @@ module sbd_corr_lanes #(
       ) u_lane (
           .clk        (clk),
           .rst_n      (rst_n),
-          .issue_file (issue_file[logical]),
-          .issue_limb (issue_limb[2*logical+:2]),
-          .issue_conj (issue_conj[logical]),
-          .issue_a    (issue_a[logical*CPLX_W+:CPLX_W]),
-          .issue_b    (issue_b[logical*CPLX_W+:CPLX_W]),
-          .issue_entry(issue_entry[logical*ENTRY_W+:ENTRY_W]),
-          .issue_acc  (issue_acc[logical]),
-          .issue_clear(issue_clear[logical]),
-          .issue_sum  (issue_sum[logical]),
-          .rd_en      (rd_en && rd_lane == PHYS),
+          .issue_file (lane_file[phys]),
+          .issue_limb (lane_limb[2*phys+:2]),
+          .issue_conj (lane_conj[phys]),
+          .issue_a    (lane_a[phys*CPLX_W+:CPLX_W]),
+          .issue_b    (lane_b[phys*CPLX_W+:CPLX_W]),
+          .issue_entry(lane_issue_entry[phys*ENTRY_W+:ENTRY_W]),
+          .issue_acc  (lane_issue_acc[phys]),
+          .issue_clear(lane_clear[phys]),
+          .issue_sum  (lane_issue_sum[phys]),
+          .rd_en      (lane_rd_en[phys]),
           .rd_addr    (rd_entry),
           .rd_data    (rd_data[phys*2*ACC_W+:2*ACC_W]),
           .prod_sum   (lane_sum[phys]),
@@ -98,24 +137,5 @@ module sbd_corr_lanes #(
       .sum_re(sum_re),
       .sum_im(sum_im)
   );
-
-  // Tags, from the cycle before the issue register
-  reg [TAG_W-1:0] tag_pipe[0:TAG_DELAY-1];
-  integer stage;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (stage = 0; stage < TAG_DELAY; stage = stage + 1) begin
-        tag_pipe[stage] <= {TAG_W{1'b0}};
-      end
-    end else begin
-      tag_pipe[0] <= tag_in;
-      for (stage = 1; stage < TAG_DELAY; stage = stage + 1) begin
-        tag_pipe[stage] <= tag_pipe[stage-1];
-      end
-    end
-  end
-
-  assign tag_out = tag_pipe[TAG_DELAY-1];
 
 endmodule
