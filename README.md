@@ -29,8 +29,10 @@ accumulators match the model bit for bit at the top level for every lane
 rotation. The corner cases of the requirements (a commit during a capture,
 peak overload, singular and TDD-off captures, clipped feedback, a delay of
 255.5 samples, stops, resets and verify failures in every step) each have a
-top-level case. This is not yet release 1.0: layout has been run on a few
-units only, and the known issues below list what is missing or below target.
+top-level case, and constrained-random soak cases mix them at the top level
+and in the closed loop. This is not yet release 1.0: the layout of the block
+unit by unit is under way, and the known issues below list what is missing or
+below target.
 
 ## Features
 
@@ -71,6 +73,7 @@ units only, and the known issues below list what is missing or below target.
 | `make mutants` | Runs every row of the mutant table on a copy of the RTL |
 | `make synth SYN_TOP=sbd_chain` | ASAP7 synthesis of one module (here one chain) and timing at both corners |
 | `make pnr` | Layout of the units listed in the Makefile, one after the other, and a summary of their reports |
+| `make pnr-unit UNIT=regs PNR_STEP=synth`, `make pnr-sta UNIT=regs` | Synthesis of one layout unit, and timing of its netlist at both corners before placement |
 | `make gates` | Gate-level reset check from X in Icarus, with the routed register block and sequencer where their layouts have finished |
 | `make gates-top GATES_TOP_UNIT=regs` | The case chosen for one layout unit in `dv/gates/gates.mk`, run with the unit's routed netlist in place of its RTL |
 | `make gates-layouts` | The same for every unit found in `PNR_DIR`, with a verdict per unit and a count |
@@ -95,7 +98,8 @@ OpenROAD flow and run outside CI.
 | One iteration in the closed loop | 250,000 cycles or less | 239,168 cycles at most | `make test` (`loop_adapt`) |
 | RTL line and branch coverage | 90 % | 99.5 % lines, 98.8 % branches, 47 of 47 cover points | `make coverage` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
-| Formal proofs | every proof passes | 5 of 5 (depths in the verification plan) | `make formal` |
+| Formal proofs | every proof passes | 5 of 5, the CFR allocation checks unbounded by k-induction (depths in the verification plan) | `make formal` |
+| Random soak, four top-level and two closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
 | One chain, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +656 ps, 676,630 cells, 90,048 um2 with 28 macros | `make synth SYN_TOP=sbd_chain` |
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +226 ps, hold +29 ps at the fast corner, 210,729 cells, 27,749 um2 | `make synth SYN_TOP=sbd_solver` |
@@ -126,12 +130,15 @@ corner and hold at the fast corner.
 | Verify spread on a chain with index shift 1 | With unchanged tables, 1.8 % of verify pairs on that chain exceed the margin. Three standard deviations would need a margin of 1.40, and the register holds values below 1.0. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
 | Full-block synthesis | Not finished. The flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
-| Layout of the remaining units | Only the six units in the table have been laid out on the present RTL. The solver's load unit was also laid out and passed, but on RTL from before its last change, so its figure is not recorded. `act_lane`, `cfr_search`, `cfr_cancel`, `tablegen`, the alignment, the correlator operands and the solver's pass and refine units are above 40,000 cells with no parameter to reduce them, and need to be split or laid out through their sub-units. The CORDIC was laid out with its default 1-bit side band, while the chain uses 5 bits. |
+| Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so the units not in the layout table above have not been laid out yet. The units split out of the large modules were each synthesized and timed before placement (`make pnr-sta`), all with at least +480 ps of setup slack at the slow corner. The first layout of `solver_update` stopped in clock-tree synthesis with the earlier SDC, which timed the ports from the clock root: its inputs go straight to about 2,000 flops, each missed hold by the whole insertion delay, and the hold repair reached its buffer limit. The present SDC removes that cause, and the unit has not been run again. Five units (`cordic` at a 1-bit side band, `corr_lane`, `rsqrt` at `IN_W` 42, `solver_ctrl` and `solver_mac`) passed layout with the earlier SDC, which timed the ports from the clock root, and are not yet re-run. |
+| Glue logic of the containers | A container is covered by its sub-units, but its own logic is in no layout unit: the allocation and busy counters of `sbd_cfr_search` (about 3,000 cells), the pipeline registers of `sbd_chain` (233 bits), the bank arrays of `sbd_actuator`, the counters of `sbd_capture`, the phase control of `sbd_correlator`, the x delay line of `sbd_engine` (1,056 bits) and the top-level registers of `sbd_dpd`. |
+| Synthesis figures from before the layout split | The chain, solver and engine figures above were measured before the large modules were split into sub-modules for layout. The logic and its registers are unchanged, but the hierarchy is not, and these three have not been synthesized again. |
 | Formal depth | The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
-| Gate-level checks | They run synthesized netlists, zero delay, with the units that do not drive a control output left as empty shells. Only the sequencer has been checked after layout, and only the CORDIC netlist has run inside the top-level testbench. Verilator mishandles the ASAP7 flip-flop models, so that run uses the project's own flip-flop models. |
+| Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (a random gate change in the register block was not caught by `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. |
 | APB access in reset | The testbench treats an APB access during reset as an error, so a write made in reset is only checked to see `pready` low, not to have no effect. |
 | Outputs gated by the reset input | `s_axis_tx_tready`, `m_dac_valid`, `m_dac_data`, `s_apb_pready` and `irq` are ANDed with `rst_n`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 776 beats. |
 | Solver readback paths | The solver's vector and solution read ports are combinational (a 24-way select, a shift and a rounding add), and they are the solver's worst path before placement (+226 ps with the port budgets). After a pivot failure `x0` reads zero, but the `dc` items hold partial data. |
+| Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
 | CFR figures from the model output | `cfr_target_figures` measures the model's DAC output, which `cfr_target` shows equal to the RTL's DAC bus in every cycle of the same record. The RTL output itself is not dumped for the figures. |
