@@ -23,9 +23,18 @@ def main():
             for block in re.findall(rf"^\s*{module} #\((.*?)\)\s*\S+\s*\(", handle.read(), re.M | re.S):
                 names.update(re.findall(r"\.(\w+)\(", block))
 
+    # A module with a parameter port list turns body parameters into
+    # localparams, so the extra names join that list instead
+    text = header.group(0)
+    declared = set(re.findall(r"\bparameter\s+(\w+)", text))
+    extra = sorted(names - declared)
     lines = re.findall(r"^`include.*$", rtl, re.M)
-    lines.append(header.group(0))
-    lines += [f"  parameter {name} = 0;" for name in sorted(names)]
+    if extra and re.match(r"module\s+\w+\s*#\s*\(", text):
+        first = re.search(r"#\s*\(", text).end()
+        text = text[:first] + "".join(f"\n    parameter {name} = 0," for name in extra) + text[first:]
+        extra = []
+    lines.append(text)
+    lines += [f"  parameter {name} = 0;" for name in extra]
     lines.append("endmodule")
     print("\n".join(lines))
 

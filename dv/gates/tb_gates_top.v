@@ -87,8 +87,10 @@ module tb_gates_top;
     s_axis_tx_tvalid = {CH{1'bx}};
     s_axis_obs_tdata = {`SBD_BEAT_W{1'bx}};
     s_axis_obs_tvalid = 1'bx;
-    s_apb_psel = 1'bx;
-    s_apb_penable = 1'bx;
+    // APB keeps PSEL low in reset, and the setup phase of a transfer may sit
+    // in the last reset cycle, so only the select and enable are known here
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
     s_apb_pwrite = 1'bx;
     s_apb_paddr = {`SBD_APB_ADDR_W{1'bx}};
     s_apb_pwdata = {`SBD_APB_DATA_W{1'bx}};
