@@ -728,10 +728,10 @@ def check_verify_case(groups, check, folder):
         regs = group["regs"]
         check(f"{tag}/step_seen", regs["step"] & 0xF == step, f"SEQ_STATUS {regs['step']:08x}")
 
-        # A failed verify capture rolls the commit back and the iteration still counts.
-        # Whether the last try also marks the chain skipped is left open by the spec.
-        check_outcome(check, tag, regs, VERIFY_CHAIN, lc.ITER_DONE | lc.ROLLBACK,
-                      {"lowpwr": DEFAULT_TRIES}, iter_cycles=None, either=lc.SKIPPED)
+        # A failed verify capture rolls the commit back, the iteration still
+        # counts and the chain is marked skipped
+        check_outcome(check, tag, regs, VERIFY_CHAIN, lc.ITER_DONE | lc.ROLLBACK | lc.SKIPPED,
+                      {"lowpwr": DEFAULT_TRIES}, iter_cycles=None, skipped=True)
         check(f"{tag}/bank_restored", regs["act_status"] & 0xF == 0xD,
               f"ACT_STATUS {regs['act_status']:x}")
         lc.check_coefficients(check, f"{tag}/coefficients", group["words"][lc.MEM_CURRENT],
