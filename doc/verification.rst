@@ -687,54 +687,79 @@ comes out known does not depend on it.
        it sends to the engine units and registers
 
 The top level only gates ``m_dac_valid`` and ``m_obs_sel`` with ``rst_n``, so
-after reset they are checked in the actuator and sequencer. A routed netlist
-can take the place of a synthesized one, for example
-``make gates GATES_NETLISTS.sequencer=build/pnr/sequencer/results/asap7/sbd_sequencer/base/6_final.v``.
+after reset they are checked in the actuator and sequencer. Once a unit has
+been laid out, its check takes the routed netlist (``6_final.v`` of the unit
+in ``PNR_DIR``) in place of the synthesized one. The ``regs`` check joins the
+synthesized top-level glue with the routed register block. APB keeps
+``PSEL`` low in reset, so the testbench drives the select and enable low and
+leaves every other input at X. The setup phase of a transfer may fall in the
+last reset cycle, and the register block captures it there.
 
 Netlist in the top-level testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gates-top`` builds the Verilator testbench of ``make test`` with one
-unit netlist in place of the unit's RTL and runs one case against the model.
-The default is the CORDIC in ``dir_isolated_peak``. Each chain has its own
-CORDIC, so all four instances are gates, and the DAC output must match the
-model bit for bit. The netlist is ``sbd_cordic`` with ``USER_W`` = 5, as
-``sbd_cfr_search`` instantiates it (16,979 cells). The netlist is wrapped in
-the RTL header of the unit, and the run stops when an instance gets ports of
-other widths or asks for other parameter values than the netlist was built
-with. ``GATES_TOP_UNIT``, ``GATES_TOP_NETLIST`` and ``GATES_TOP_CASES``
-select another unit, netlist or case.
+``make gates-top GATES_TOP_UNIT=<unit>`` builds the Verilator testbench of
+``make test`` with the routed netlist of one layout unit in place of the
+unit's RTL, and runs the case chosen for the unit in ``dv/gates/gates.mk``
+against the model. A case is a top-level case of ``make test``, or a
+closed-loop case when only the adaptation engine runs the unit, and it is
+the shortest one whose checks depend on the unit's results. Every instance
+whose parameters equal those of the layout takes the netlist, and any other
+keeps its RTL and is named in the log. The run fails when no instance took
+the netlist, or when the netlist's outputs changed fewer than 16 times,
+which means that the case never ran the unit. Checker binds that read
+inside the replaced unit are left out. ``make gates-layouts`` does the same
+for every unit in ``PNR_DIR``, one after the other, and names the units laid
+out at a reduced size as not run, because their netlists match no instance.
+``make gates-top-synth`` runs a synthesized netlist instead (the CORDIC of
+``GATES_SYN_UNITS``).
 
 Verilator runs the ASAP7 combinational cell models as they are, but not the
 flip-flop models. In a random run of the CORDIC netlist against its RTL, 178
 of 400 cycles differed in Verilator while Icarus matched every cycle. The
-testbench therefore replaces the four D flip-flops that synthesis uses
-(``DFFHQNx1``, ``DFFHQNx2``, ``DFFHQNx3`` and ``DFFHQx4``) with plain
+testbench therefore replaces the D flip-flops that synthesis uses with plain
 behavioural models. A netlist with any other sequential cell fails to build.
 
 Results
 ~~~~~~~
 
+``make gates`` passes: ``top`` (synthesized), ``regs`` (routed register
+block with the synthesized glue), ``actuator`` (synthesized) and
+``sequencer`` (routed). ``make gates-layouts`` with the twelve units laid
+out so far gives 11 passed, 0 failed, and ``cfr_subtract`` not run because
+it is laid out with two generators.
+
 .. list-table::
    :header-rows: 1
 
-   * - Command
-     - Netlists
-     - Result
-   * - ``make gates``
-     - synthesized ``sbd_dpd``, ``sbd_actuator`` and ``sbd_sequencer``
-     - pass, in 7 s
-   * - ``make gates GATES_NETLISTS.sequencer=...``
-     - routed ``sbd_sequencer`` of the layout run
-     - pass
-   * - ``make gates-top``
-     - synthesized ``sbd_cordic`` in ``dir_isolated_peak``
-     - pass, bit for bit, in about 2 minutes with the build
+   * - Unit
+     - Case
+     - Instances with the netlist
+   * - ``regs``
+     - ``dir_registers``
+     - 1
+   * - ``sequencer``, ``engine_regs``
+     - ``control_reset_capture``
+     - 1
+   * - ``cfr_alpha``
+     - ``dir_isolated_peak``
+     - 4, one per chain
+   * - ``divider``, ``stream``, ``align_ctrl``, ``corr_readback``, ``corr_schedule``
+     - ``adapt_tap_sets``
+     - 1 (``stream`` also feeds the 84-bit y buffer, which keeps its RTL)
+   * - ``sqrt_rom``
+     - ``control_verify_discard``
+     - 1
+   * - ``solver_load``
+     - ``adapt_solution``
+     - 1
 
-We have seen each check fail. With the reset of one flip-flop removed from a
-copy of the netlist (``access_reg`` in the registers, ``active_bank`` in the
+We have seen the checks fail. With the reset of one flip-flop removed from a
+copy of a netlist (``access_reg`` in the registers, ``active_bank`` in the
 actuator, ``state_reg[0]`` in the sequencer) ``make gates`` fails, and so
 does a missing netlist. With one XNOR cell of the CORDIC netlist changed to
-XOR, ``dir_isolated_peak`` reports 1,012 mismatching cycles. The routed
-CORDIC of the layout run is built with ``USER_W`` = 1, so it stops at the
-port check and does not yet fit the top-level testbench.
+XOR, ``dir_isolated_peak`` reports 1,012 mismatching cycles, and with the
+AND gate that drives ``prdata[3]`` of the routed register block changed to
+an OR, ``dir_registers`` fails at the ``ID`` read. A random gate change
+elsewhere in the register block was not caught by ``dir_registers``,
+because the case reads out only part of the block.

@@ -104,22 +104,44 @@ OpenROAD flow and run outside CI.
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +226 ps, hold +29 ps at the fast corner, 210,729 cells, 27,749 um2 | `make synth SYN_TOP=sbd_solver` |
 | Adaptation engine, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +144 ps, hold +4.5 ps at the fast corner, 1,201,956 cells, 174,355 um2 with 72 macros | `make synth SYN_TOP=sbd_engine` |
-| Layout of six units at 327.68 MHz | routed, no DRC, no negative slack | every unit passes, table below | `make pnr` |
-| Gate-level reset from X | every control output known | top (with the registers), actuator and sequencer netlists pass | `make gates` |
-| Top-level case with a unit netlist | bit-exact | `dir_isolated_peak` with the synthesized CORDIC in all four chains | `make gates-top` |
+| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 12 units pass with the present SDC (table below), the others not yet laid out | `make pnr` |
+| Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top-level glue and actuator | `make gates` |
+| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 11 of the 12 units laid out pass their case, one at a time; `cfr_subtract` is laid out at a reduced size and cannot stand in | `make gates-layouts` |
 
-Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`,
-with the reset timed like the data pins. Slack is in ps, setup at the slow
-corner and hold at the fast corner.
+Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
+Every port has 900 ps of the cycle outside the unit for setup and 50 ps for
+hold, the reset included. Because the neighbouring units sit on the same
+clock tree, the port delays count from the clock as it reaches one of the
+unit's own flops rather than from the clock root. A module past about 40,000
+cells is laid out at a reduced size or through its sub-modules (Makefile,
+comment above `PNR_UNIT`). The units below pass with the present SDC. Slack
+is in ps, setup at the slow corner and hold at the fast corner.
 
-| Unit | Cells | Area (um2) | Unrouted nets | DRC | Setup WC | Hold BC |
-|---|---|---|---|---|---|---|
-| `cordic` | 17,252 | 2,129 | 0 | 0 | +1,064.7 | +24.8 |
-| `corr_lane` | 23,709 | 3,143 | 0 | 0 | +1,284.4 | +28.7 |
-| `solver_ctrl` | 4,409 | 558 | 0 | 0 | +1,114.4 | +21.2 |
-| `rsqrt` | 17,813 | 2,168 | 0 | 0 | +1,318.3 | +28.4 |
-| `sequencer` | 7,317 | 908 | 0 | 0 | +743.6 | +22.1 |
-| `solver_mac` | 13,338 | 1,640 | 0 | 0 | +1,226.4 | +21.2 |
+| Unit | Top | Size | Cells | Area (um2) | Unrouted nets | DRC | Setup WC | Hold BC |
+|---|---|---|---|---|---|---|---|---|
+| `regs` | `sbd_regs` | full | 17,307 | 2,132 | 0 | 0 | +416.0 | +50.9 |
+| `sequencer` | `sbd_sequencer` | full | 7,138 | 894 | 0 | 0 | +618.1 | +50.9 |
+| `divider` | `sbd_divider` | full | 1,297 | 153 | 0 | 0 | +1,712.7 | +51.8 |
+| `sqrt_rom` | `sbd_sqrt_rom` | full | 480 | 42 | 0 | 0 | +737.7 | +145.4 |
+| `stream` | `sbd_stream` | full | 1,546 | 176 | 0 | 0 | +537.7 | +48.3 |
+| `cfr_alpha` | `sbd_cfr_alpha` | full | 5,304 | 614 | 0 | 0 | +458.8 | +37.0 |
+| `cfr_subtract` | `sbd_cfr_subtract` | GENS 2 | 5,486 and 2 macros | 1,233 | 0 | 0 | +1,457.7 | +6.7 |
+| `corr_readback` | `sbd_corr_readback` | full | 5,710 | 462 | 0 | 0 | +809.3 | +66.8 |
+| `corr_schedule` | `sbd_corr_schedule` | full | 3,366 | 307 | 0 | 0 | +447.5 | +136.6 |
+| `solver_load` | `sbd_solver_load` | full | 6,258 | 797 | 0 | 0 | +1,536.1 | +26.4 |
+| `align_ctrl` | `sbd_align_ctrl` | full | 7,996 | 973 | 0 | 0 | +883.4 | +50.2 |
+| `engine_regs` | `sbd_engine_regs` | full | 9,271 | 938 | 0 | 0 | +232.3 | +54.3 |
+
+Five more units passed with the earlier SDC, which timed the ports from the
+clock root, and have not been run again since.
+
+| Unit | Size | Cells | Area (um2) | Unrouted nets | DRC | Setup WC | Hold BC |
+|---|---|---|---|---|---|---|---|
+| `cordic` | `USER_W` 1 | 17,252 | 2,129 | 0 | 0 | +1,064.7 | +24.8 |
+| `corr_lane` | full | 23,709 | 3,143 | 0 | 0 | +1,284.4 | +28.7 |
+| `solver_ctrl` | full | 4,409 | 558 | 0 | 0 | +1,114.4 | +21.2 |
+| `rsqrt` | `IN_W` 42 | 17,813 | 2,168 | 0 | 0 | +1,318.3 | +28.4 |
+| `solver_mac` | full | 13,338 | 1,640 | 0 | 0 | +1,226.4 | +21.2 |
 
 ## Known issues
 
