@@ -725,9 +725,10 @@ Results
 
 ``make gates`` passes: ``top`` (synthesized), ``regs`` (routed register
 block with the synthesized glue), ``actuator`` (synthesized) and
-``sequencer`` (routed). ``make gates-layouts`` with the twelve units laid
-out so far gives 11 passed, 0 failed, and ``cfr_subtract`` not run because
-it is laid out with two generators.
+``sequencer`` (routed). ``make gates-layouts`` with the first twelve units laid
+out gives 11 passed, 0 failed, and ``cfr_subtract`` not run because it is
+laid out with two generators. The three table generator units, laid out
+later, each pass ``make gates-top``.
 
 .. list-table::
    :header-rows: 1
@@ -749,6 +750,9 @@ it is laid out with two generators.
      - 1 (``stream`` also feeds the 84-bit y buffer, which keeps its RTL)
    * - ``sqrt_rom``
      - ``control_verify_discard``
+     - 1
+   * - ``tablegen_terms``, ``tablegen_norm``, ``tablegen_clamp``
+     - ``corner_verify_discard``
      - 1
    * - ``solver_load``
      - ``adapt_solution``
