@@ -106,7 +106,7 @@ OpenROAD flow and run outside CI.
 | Adaptation engine, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +144 ps, hold +4.5 ps at the fast corner, 1,201,956 cells, 174,355 um2 with 72 macros | `make synth SYN_TOP=sbd_engine` |
 | Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 15 units pass with the present SDC (table below), the others not yet laid out | `make pnr` |
 | Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top-level glue and actuator | `make gates` |
-| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 14 of the 15 units laid out pass their case, one at a time; `cfr_subtract` is laid out at a reduced size and cannot stand in | `make gates-layouts` |
+| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 14 of the 15 units laid out pass their case, one at a time; `cfr_subtract` is laid out at a reduced size and cannot stand in | `make gates-layouts`, `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
 Every port has 900 ps of the cycle outside the unit for setup and 50 ps for
