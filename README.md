@@ -96,7 +96,7 @@ OpenROAD flow and run outside CI.
 | ACLR at the PA output without DPD | none | -30.4 to -30.8 dBc | `make test` (`loop_baseline`) |
 | ACLR after four iterations, worst chain and side | -45 dBc or better | -45.45 dBc (all chains -45.45 to -47.59 dBc) | `make test` (`loop_adapt`) |
 | One iteration in the closed loop | 250,000 cycles or less | 239,168 cycles at most | `make test` (`loop_adapt`) |
-| RTL line and branch coverage | 90 % | 99.5 % lines, 98.9 % branches, 47 of 47 cover points | `make coverage` |
+| RTL line and branch coverage | 90 % | 99.5 % lines, 98.8 % branches, 47 of 47 cover points | `make coverage` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
 | Formal proofs | every proof passes | 5 of 5, the CFR allocation checks unbounded by k-induction (depths in the verification plan) | `make formal` |
 | Random soak, four top-level and two closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
