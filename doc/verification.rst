@@ -727,8 +727,8 @@ Results
 block with the synthesized glue), ``actuator`` (synthesized) and
 ``sequencer`` (routed). ``make gates-layouts`` with the first twelve units laid
 out gives 11 passed, 0 failed, and ``cfr_subtract`` not run because it is
-laid out with two generators. The three table generator units, laid out
-later, each pass ``make gates-top``.
+laid out with two generators. The three table generator units and
+``corr_tree``, laid out later, each pass ``make gates-top``.
 
 .. list-table::
    :header-rows: 1
@@ -745,7 +745,7 @@ later, each pass ``make gates-top``.
    * - ``cfr_alpha``
      - ``dir_isolated_peak``
      - 4, one per chain
-   * - ``divider``, ``stream``, ``align_ctrl``, ``corr_readback``, ``corr_schedule``
+   * - ``divider``, ``stream``, ``align_ctrl``, ``corr_readback``, ``corr_schedule``, ``corr_tree``
      - ``adapt_tap_sets``
      - 1 (``stream`` also feeds the 84-bit y buffer, which keeps its RTL)
    * - ``sqrt_rom``

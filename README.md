@@ -104,9 +104,9 @@ OpenROAD flow and run outside CI.
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +226 ps, hold +29 ps at the fast corner, 210,729 cells, 27,749 um2 | `make synth SYN_TOP=sbd_solver` |
 | Adaptation engine, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +144 ps, hold +4.5 ps at the fast corner, 1,201,956 cells, 174,355 um2 with 72 macros | `make synth SYN_TOP=sbd_engine` |
-| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 15 units pass with the present SDC (table below), the others not yet laid out | `make pnr` |
+| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 16 units pass with the present SDC (table below), the others not yet laid out | `make pnr` |
 | Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top-level glue and actuator | `make gates` |
-| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 14 of the 15 units laid out pass their case, one at a time; `cfr_subtract` is laid out at a reduced size and cannot stand in | `make gates-layouts`, `make gates-top` |
+| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 15 of the 16 units laid out pass their case, one at a time; `cfr_subtract` is laid out at a reduced size and cannot stand in | `make gates-layouts`, `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
 Every port has 900 ps of the cycle outside the unit for setup and 50 ps for
@@ -134,6 +134,7 @@ is in ps, setup at the slow corner and hold at the fast corner.
 | `tablegen_norm` | `sbd_tablegen_norm` | full | 9,403 | 1,152 | 0 | 0 | +469.6 | +26.7 |
 | `tablegen_clamp` | `sbd_tablegen_clamp` | full | 10,585 | 1,321 | 0 | 0 | +715.4 | +28.7 |
 | `tablegen_terms` | `sbd_tablegen_terms` | full | 11,969 | 1,445 | 0 | 0 | +1,491.0 | +26.1 |
+| `corr_tree` | `sbd_corr_tree` | full | 16,440 | 1,988 | 0 | 0 | +1,011.8 | +50.2 |
 
 Five more units passed with the earlier SDC, which timed the ports from the
 clock root, and have not been run again since.
