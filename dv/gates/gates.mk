@@ -79,10 +79,10 @@ gates-check:
 	rm -rf $(GATES_DIR)/$(CHECK)
 	mkdir -p $(GATES_DIR)/$(CHECK)
 	for module in $(GATES_SHELLS.$(CHECK)); do \
-	  python3 dv/gates/shell.py rtl/$$module.v $(GATES_NETLISTS.$(CHECK)) > $(GATES_DIR)/$(CHECK)/$$module.v \
+	  python3 dv/gates/boxes.py shell rtl/$$module.v $(GATES_NETLISTS.$(CHECK)) > $(GATES_DIR)/$(CHECK)/$$module.v \
 	    || { echo "FAIL $(CHECK): shell of $$module"; exit 1; }; done
 	echo "$(CHECK): $(GATES_NETLISTS.$(CHECK))"
-	python3 dv/gates/join.py $(GATES_NETLISTS.$(CHECK)) --plain $(GATES_PLAIN.$(CHECK)) \
+	python3 dv/gates/boxes.py join $(GATES_NETLISTS.$(CHECK)) --plain $(GATES_PLAIN.$(CHECK)) \
 	  > $(GATES_DIR)/$(CHECK)/netlists.v
 	iverilog -g2005 -I rtl -s $(GATES_BENCH) -o $(GATES_DIR)/$(CHECK)/sim.vvp \
 	  dv/gates/$(GATES_BENCH).v $(GATES_DIR)/$(CHECK)/netlists.v \
