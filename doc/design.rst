@@ -298,12 +298,16 @@ engine", section Units.
    sbd_dpd                 top, beat counter, stream handshakes
      sbd_regs              APB slave, interrupt, engine register port
        sbd_regs_chain      settings, counters, commit hold, CFR bound (x4)
-     sbd_chain             input register, CFR stages, actuator (x4)
-       sbd_cfr_search      allocation and busy counters of both stages
+     sbd_chain             CFR stages and actuator of one chain (x4)
+       sbd_chain_input     input register, accepted flag to the actuator
+       sbd_cfr_search      peak search of both stages
+         sbd_cfr_search_ctrl  start-up mask, CORDIC turns of the stages
          sbd_cfr_peak      peak search of one stage (x2)
          sbd_cordic        excess over the threshold, shared by the stages
          sbd_cfr_alpha     gain multiply and rounding to alpha
-       sbd_cfr_cancel      delay pointers, allocation to the generators
+         sbd_cfr_alloc     allocation and busy counters of one stage (x2)
+       sbd_cfr_cancel      pulse cancellation of both stages
+         sbd_cfr_cancel_ctrl  delay pointers, generator starts
          sbd_cfr_pulse     pulse RAM in flops, software and generator ports
          sbd_cfr_gen       one pulse generator (x6 per stage)
          sbd_cfr_subtract  delay RAM, pulse sum and subtraction (x2)
@@ -333,8 +337,8 @@ Inside the CFR units
 In the search, each ``sbd_cfr_peak`` hands its pick to the CORDIC with a
 5-bit side band that carries the offset in the block and the number of
 qualified samples (0 to 3). ``sbd_cfr_alpha`` returns ``alpha`` and the side
-band of both stages, and ``sbd_cfr_search`` allocates the generator and
-counts the drops from them.
+band of both stages, and the ``sbd_cfr_alloc`` of each stage allocates the
+generator and counts the drops from them.
 
 ``PICK_DEPTH`` of ``sbd_cfr_peak`` is not a size parameter. It is the length
 of the queue in front of the shared CORDIC, 3 for stage 1 and 4 for stage 2,
@@ -347,7 +351,10 @@ In the cancellation, every generator reads one word of each of the three
 phase banks of ``sbd_cfr_pulse`` per cycle, where word ``w`` of bank ``b``
 holds tap ``3w + b``. It passes its six products (I and Q of three lanes,
 35 bits each) to the ``sbd_cfr_subtract`` of its stage. Both stages share the
-delay write pointer and fill count kept in ``sbd_cfr_cancel``.
+delay write pointer and fill count kept in ``sbd_cfr_cancel_ctrl``.
+
+``sbd_chain``, ``sbd_cfr_search`` and ``sbd_cfr_cancel`` hold only instances
+and wires, so none of their logic is left outside the layout units.
 
 Actuator to registers
 ~~~~~~~~~~~~~~~~~~~~~

@@ -4,15 +4,19 @@ rtl/sbd_ram_sp.v
 rtl/sbd_cordic.v
 rtl/sbd_cfr_peak.v
 rtl/sbd_cfr_alpha.v
+rtl/sbd_cfr_search_ctrl.v
+rtl/sbd_cfr_alloc.v
 rtl/sbd_cfr_search.v
 rtl/sbd_cfr_gen.v
 rtl/sbd_cfr_pulse.v
 rtl/sbd_cfr_subtract.v
+rtl/sbd_cfr_cancel_ctrl.v
 rtl/sbd_cfr_cancel.v
 rtl/sbd_act_lane.v
 rtl/sbd_actuator.v
 rtl/sbd_regs_chain.v
 rtl/sbd_regs.v
+rtl/sbd_chain_input.v
 rtl/sbd_chain.v
 rtl/sbd_divider.v
 rtl/sbd_xcorr.v

@@ -3,6 +3,7 @@
 // while six generators play alpha * h(k) onto the same samples. The stage's
 // sbd_cfr_subtract takes the pulse sum off the delayed input and rounds and
 // saturates it into the stage output register, 68 cycles after the input.
+// The delay pointers and generator starts are kept in sbd_cfr_cancel_ctrl.
 `include "sbd_defs.vh"
 
 module sbd_cfr_cancel (
@@ -45,8 +46,6 @@ module sbd_cfr_cancel (
   // Main path: 64 beats in the RAM, then two registers
   localparam DELAY_DEPTH = 64;
   localparam DELAY_ADDR_W = $clog2(DELAY_DEPTH);
-  localparam [DELAY_ADDR_W-1:0] FILL_FULL = {DELAY_ADDR_W{1'b1}};
-  localparam [DELAY_ADDR_W-1:0] PTR_STEP = 1;
 
   // Pulse path, in cycles after the beat is at the stage input: tap read at
   // 61, taps at 62, products at 63 and 64, pair sums at 65, sum at 66,
@@ -77,35 +76,28 @@ module sbd_cfr_cancel (
       .bank_data    (bank_data)
   );
 
-  // Delay line write pointer and fill count, shared by both stages
-  reg [DELAY_ADDR_W-1:0] wr_ptr_reg;
-  reg [DELAY_ADDR_W-1:0] fill_reg;
-  reg delay_valid_reg;
-
-  wire [DELAY_ADDR_W-1:0] rd_ptr = wr_ptr_reg + PTR_STEP;
-  wire delay_full = (fill_reg == FILL_FULL);
-
-  // A read returns the beat written 63 cycles before, which is only trusted
-  // once that write happened after reset.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_ptr_reg      <= {DELAY_ADDR_W{1'b0}};
-      fill_reg        <= {DELAY_ADDR_W{1'b0}};
-      delay_valid_reg <= 1'b0;
-    end else begin
-      wr_ptr_reg      <= rd_ptr;
-      delay_valid_reg <= delay_full;
-      if (!delay_full) begin
-        fill_reg <= fill_reg + PTR_STEP;
-      end
-    end
-  end
-
   // Allocation ports by stage
   wire [STAGES-1:0] alloc_valid = {alloc2_valid, alloc1_valid};
   wire [STAGES*GEN_SEL_W-1:0] alloc_gen = {alloc2_gen, alloc1_gen};
   wire [STAGES*OFFSET_W-1:0] alloc_offset = {alloc2_offset, alloc1_offset};
   wire [STAGES*ALPHA_PAIR_W-1:0] alloc_alpha = {alloc2_alpha, alloc1_alpha};
+
+  // Delay pointers and generator starts
+  wire [READERS-1:0] gen_start;
+  wire [DELAY_ADDR_W-1:0] wr_ptr;
+  wire [DELAY_ADDR_W-1:0] rd_ptr;
+  wire delay_valid;
+
+  sbd_cfr_cancel_ctrl u_ctrl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_gen  (alloc_gen),
+      .gen_start  (gen_start),
+      .wr_ptr     (wr_ptr),
+      .rd_ptr     (rd_ptr),
+      .delay_valid(delay_valid)
+  );
 
   // Generator state, observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -126,17 +118,14 @@ module sbd_cfr_cancel (
       wire [GENS*PARTS*PROD_W-1:0] prod;
 
       for (gen = 0; gen < GENS; gen = gen + 1) begin : g_gen
-        localparam [GEN_SEL_W-1:0] GEN_SEL = gen;
         localparam INDEX = stage * GENS + gen;
-
-        wire start = alloc_valid[stage] && (alloc_gen[stage*GEN_SEL_W+:GEN_SEL_W] == GEN_SEL);
 
         sbd_cfr_gen #(
             .START_DELAY(START_DELAY)
         ) u_gen (
             .clk         (clk),
             .rst_n       (rst_n),
-            .start       (start),
+            .start       (gen_start[INDEX]),
             .start_offset(alloc_offset[stage*OFFSET_W+:OFFSET_W]),
             .start_alpha (alloc_alpha[stage*ALPHA_PAIR_W+:ALPHA_PAIR_W]),
             .bank_addr   (bank_addr[INDEX*PORT_ADDR_W+:PORT_ADDR_W]),
@@ -154,9 +143,9 @@ module sbd_cfr_cancel (
           .clk        (clk),
           .rst_n      (rst_n),
           .s_data     (stage_in[stage]),
-          .wr_ptr     (wr_ptr_reg),
+          .wr_ptr     (wr_ptr),
           .rd_ptr     (rd_ptr),
-          .delay_valid(delay_valid_reg),
+          .delay_valid(delay_valid),
           .prod       (prod),
           .m_data     (stage_out[stage])
       );

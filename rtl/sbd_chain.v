@@ -1,10 +1,9 @@
 `include "sbd_defs.vh"
 `include "sbd_regs.vh"
 
-// One transmit chain: input register, two CFR stages and the actuator. The
-// input register zeroes beats that were not accepted, and a shift register
-// carries the accepted flag alongside the CFR stages to the actuator input,
-// which it reaches in the same cycle as its beat (c + 137).
+// One transmit chain: input register, two CFR stages and the actuator.
+// sbd_chain_input zeroes beats that were not accepted and carries the
+// accepted flag alongside the CFR stages to the actuator input.
 module sbd_chain (
     input wire clk,
     input wire rst_n,
@@ -48,33 +47,20 @@ module sbd_chain (
   localparam GEN_SEL_W = $clog2(`SBD_CFR_GENS);
   localparam OFFSET_W = $clog2(2 * `SBD_LANES);
   localparam ALPHA_PAIR_W = 2 * `SBD_ALPHA_W;
-  localparam VALID_DELAY = `SBD_ACT_NAME_OFS - `SBD_IN_LAT;
   localparam STAGE2 = 1;
 
-  // Input register
-  reg [`SBD_BEAT_W-1:0] in_data_reg;
-  reg                   in_valid_reg;
+  // Input register and accepted flag
+  wire [`SBD_BEAT_W-1:0] in_data;
+  wire                   act_valid;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_data_reg  <= {`SBD_BEAT_W{1'b0}};
-      in_valid_reg <= 1'b0;
-    end else begin
-      in_data_reg  <= s_valid ? s_data : {`SBD_BEAT_W{1'b0}};
-      in_valid_reg <= s_valid;
-    end
-  end
-
-  // Accepted flag to the actuator input
-  reg [VALID_DELAY-1:0] valid_pipe_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_pipe_reg <= {VALID_DELAY{1'b0}};
-    end else begin
-      valid_pipe_reg <= {valid_pipe_reg[VALID_DELAY-2:0], in_valid_reg};
-    end
-  end
+  sbd_chain_input u_input (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_data   (s_data),
+      .s_valid  (s_valid),
+      .m_data   (in_data),
+      .act_valid(act_valid)
+  );
 
   // The input register holds beat t - 1 in cycle t, and blocks start on even
   // beats, so a block starts whenever the cycle number is odd.
@@ -96,7 +82,7 @@ module sbd_chain (
       .clk          (clk),
       .rst_n        (rst_n),
       .block_first  (block_first),
-      .s1_data      (in_data_reg),
+      .s1_data      (in_data),
       .s2_data      (mid_data),
       .enable       (cfr_enable),
       .win          (cfr_win),
@@ -121,7 +107,7 @@ module sbd_chain (
   sbd_cfr_cancel u_cancel (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_data       (in_data_reg),
+      .s_data       (in_data),
       .mid_data     (mid_data),
       .m_data       (cfr_data),
       .alloc1_valid (alloc1_valid),
@@ -146,7 +132,7 @@ module sbd_chain (
       .rst_n         (rst_n),
       .beat_count    (beat_count),
       .s_data        (cfr_data),
-      .s_valid       (valid_pipe_reg[VALID_DELAY-1]),
+      .s_valid       (act_valid),
       .bypass        (act_bypass),
       .shift         (act_shift),
       .taps          (act_taps),

@@ -154,10 +154,10 @@ module sbd_cfr_search_checker (
 endmodule
 
 bind sbd_cfr_search sbd_cfr_search_checker u_sbd_cfr_search_checker (
-    .start_count(start_reg),
-    .busy_count1(g_alloc[0].busy_count_reg),
-    .busy_count2(g_alloc[1].busy_count_reg),
-    .alloc_hit1 (g_alloc[0].alloc_hit_reg),
-    .alloc_hit2 (g_alloc[1].alloc_hit_reg),
+    .start_count(u_ctrl.start_reg),
+    .busy_count1(g_alloc[0].u_alloc.busy_count_reg),
+    .busy_count2(g_alloc[1].u_alloc.busy_count_reg),
+    .alloc_hit1 (g_alloc[0].u_alloc.alloc_hit_reg),
+    .alloc_hit2 (g_alloc[1].u_alloc.alloc_hit_reg),
     .*
 );

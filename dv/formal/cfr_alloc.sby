@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . -G PICK_CHECKS=0 --top fv_cfr_search sbd_cordic.v sbd_cfr_peak.v sbd_cfr_alpha.v sbd_cfr_search.v fv_cfr_search.sv
+read_slang -I . -G PICK_CHECKS=0 --top fv_cfr_search sbd_cordic.v sbd_cfr_peak.v sbd_cfr_alpha.v sbd_cfr_search_ctrl.v sbd_cfr_alloc.v sbd_cfr_search.v fv_cfr_search.sv
 prep -top fv_cfr_search
 
 [files]
@@ -13,5 +13,7 @@ prep -top fv_cfr_search
 ../../rtl/sbd_cordic.v
 ../../rtl/sbd_cfr_peak.v
 ../../rtl/sbd_cfr_alpha.v
+../../rtl/sbd_cfr_search_ctrl.v
+../../rtl/sbd_cfr_alloc.v
 ../../rtl/sbd_cfr_search.v
 fv_cfr_search.sv

@@ -6,7 +6,7 @@ depth 4
 smtbmc boolector
 
 [script]
-read_slang -I . --top fv_cfr_search sbd_cordic.v sbd_cfr_peak.v sbd_cfr_alpha.v sbd_cfr_search.v fv_cfr_search.sv
+read_slang -I . --top fv_cfr_search sbd_cordic.v sbd_cfr_peak.v sbd_cfr_alpha.v sbd_cfr_search_ctrl.v sbd_cfr_alloc.v sbd_cfr_search.v fv_cfr_search.sv
 prep -top fv_cfr_search
 
 [files]
@@ -14,5 +14,7 @@ prep -top fv_cfr_search
 ../../rtl/sbd_cordic.v
 ../../rtl/sbd_cfr_peak.v
 ../../rtl/sbd_cfr_alpha.v
+../../rtl/sbd_cfr_search_ctrl.v
+../../rtl/sbd_cfr_alloc.v
 ../../rtl/sbd_cfr_search.v
 fv_cfr_search.sv

@@ -109,7 +109,7 @@ module fv_cfr_search #(
   localparam logic [6:0] START_LAST = 7'(`SBD_IN_LAT + `SBD_CFR_STAGE_LAT);
 
   always_comb begin
-    if (checking) a_start_count : assert (dut.start_reg == (age < START_LAST ? age : START_LAST));
+    if (checking) a_start_count : assert (dut.u_ctrl.start_reg == (age < START_LAST ? age : START_LAST));
   end
 
   // Spec model of both stages
@@ -265,10 +265,10 @@ module fv_cfr_search #(
 
     // The busy counters and the allocation register against the model
     wire [5:0] busy_count[GENS];
-    wire [GENS-1:0] alloc_hit = dut.g_alloc[s].alloc_hit_reg;
+    wire [GENS-1:0] alloc_hit = dut.g_alloc[s].u_alloc.alloc_hit_reg;
 
     for (genvar g = 0; g < GENS; g++) begin : g_count
-      assign busy_count[g] = dut.g_alloc[s].busy_count_reg[g*6+:6];
+      assign busy_count[g] = dut.g_alloc[s].u_alloc.busy_count_reg[g*6+:6];
 
       always_comb begin
         if (checking) a_busy_count : assert (busy_count[g] == 6'(REUSE) - since[g]);
