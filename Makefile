@@ -49,7 +49,7 @@ synth:
 # Layout, one unit after the other. A unit is a top module and its parameter
 # overrides, and each stays below about 40,000 cells. A module past that size
 # is laid out with fewer chains, lanes, tables, taps, generators or entries,
-# or through the sub-modules it is built from. Containers (the chain,
+# or through the sub-modules it is built from. Containers (the top, chain,
 # actuator, CFR search and cancellation, capture, alignment, correlator,
 # solver, table generator and engine) are covered by their sub-units only.
 PNR_UNIT.cordic          = sbd_cordic USER_W 5
@@ -97,16 +97,22 @@ PNR_UNIT.pass_mul        = sbd_solver_pass_mul
 PNR_UNIT.pass_sum        = sbd_solver_pass_sum
 PNR_UNIT.refine_ctrl     = sbd_solver_refine_ctrl
 PNR_UNIT.solver_cache    = sbd_solver_cache
+PNR_UNIT.act_bank        = sbd_act_bank
+PNR_UNIT.act_history     = sbd_act_history
+PNR_UNIT.act_output      = sbd_act_output
+PNR_UNIT.top_glue        = sbd_top_glue
 PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_readback \
           solver_load rsqrt solver_vec regs corr_sums corr_tree corr_schedule stream divider \
           sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store act_lane \
           tablegen_terms tablegen_norm tablegen_clamp cfr_peak cfr_alpha cfr_pulse cfr_subtract \
           align_ctrl align_sums align_gain align_result xcorr ram_sp \
-          corr_operands corr_rotate pass_core pass_scale pass_mul pass_sum refine_ctrl solver_cache
+          corr_operands corr_rotate pass_core pass_scale pass_mul pass_sum refine_ctrl solver_cache \
+          act_bank act_history act_output top_glue
 # Units with many ports per cell need a larger die to fit their pins
 PNR_UTIL.engine_regs     = 30
 PNR_UTIL.corr_readback   = 12
 PNR_UTIL.corr_rotate     = 12
+PNR_UTIL.top_glue        = 6
 PNR_UNITS      ?= $(PNR_ALL)
 # PNR_STEP=synth stops a unit after synthesis, to size it before layout
 PNR_STEP       ?= finish

@@ -286,16 +286,21 @@ rest, with ``m_0 = 0``.
 Unit interfaces
 ---------------
 
-``sbd_dpd`` is the top. It holds the beat counter, the four chains, the
-adaptation engine and the register block, and merges the table writes and
-commits of the engine with those of software. The transmit side is built
-from the modules below, indented under the module that instantiates them.
+``sbd_dpd`` is the top. It holds the four chains, the adaptation engine,
+the register block and the top-level glue. The glue keeps the beat counter
+and the stream handshakes, gates the ready, DAC and observation-select
+outputs with ``rst_n`` and merges the table writes and commits of the engine
+with those of software. The top and the actuator only connect their
+sub-modules, so every cell of them is in a layout unit. The transmit side is
+built from the modules below, indented under the module that instantiates
+them.
 The engine units are listed in the document "Seablite-DPD adaptation
 engine", section Units.
 
 .. code-block:: text
 
-   sbd_dpd                 top, beat counter, stream handshakes
+   sbd_dpd                 top
+     sbd_top_glue          beat counter, stream handshakes, reset gating, write merge
      sbd_regs              APB slave, interrupt, engine register port
        sbd_regs_chain      settings, counters, commit hold, CFR bound (x4)
      sbd_chain             input register, CFR stages, actuator (x4)
@@ -308,9 +313,12 @@ engine", section Units.
          sbd_cfr_gen       one pulse generator (x6 per stage)
          sbd_cfr_subtract  delay RAM, pulse sum and subtraction (x2)
            sbd_ram_1r1w    delay RAM of one stage
-       sbd_actuator        bank choice, beat history, table write decode
+       sbd_actuator        three lanes with their bank, history and output
+         sbd_act_bank      commit point, lane banks, table write decode
+         sbd_act_history   beat, index and control delay lines
          sbd_act_lane      index, interpolation, tap sums, products (x3)
            sbd_ram_1r1w    one table (x8)
+         sbd_act_output    output register, saturation pulse, residual count
      sbd_engine            adaptation engine
 
 Signals below are per chain.

@@ -670,13 +670,13 @@ comes out known does not depend on it.
      - Empty shells
      - Control outputs checked
    * - ``sbd_dpd`` with ``sbd_regs``
-     - 16,362
+     - 16,090
      - ``sbd_chain``, ``sbd_engine``
      - ``s_axis_tx_tready``, ``s_axis_obs_tready``, ``s_apb_pready``,
        ``s_apb_pslverr``, ``irq``, and in reset also ``m_dac_valid`` and
        ``m_obs_sel``
    * - ``sbd_actuator``
-     - 2,724
+     - 2,703
      - ``sbd_act_lane``
      - ``m_valid`` (``m_dac_valid`` at the top), ``active_bank``,
        ``commit_pending``, ``commit_late``, ``resid_inc``, ``sat_pulse``

@@ -10,6 +10,9 @@ rtl/sbd_cfr_pulse.v
 rtl/sbd_cfr_subtract.v
 rtl/sbd_cfr_cancel.v
 rtl/sbd_act_lane.v
+rtl/sbd_act_bank.v
+rtl/sbd_act_history.v
+rtl/sbd_act_output.v
 rtl/sbd_actuator.v
 rtl/sbd_regs_chain.v
 rtl/sbd_regs.v
@@ -69,4 +72,5 @@ rtl/sbd_sequencer_record.v
 rtl/sbd_sequencer.v
 rtl/sbd_engine_regs.v
 rtl/sbd_engine.v
+rtl/sbd_top_glue.v
 rtl/sbd_dpd.v

@@ -1,11 +1,11 @@
 `include "sbd_defs.vh"
 `include "sbd_regs.vh"
 
-// Seablite-DPD top: the beat counter, the stream handshakes, four transmit
-// chains, the adaptation engine and the register block. The datapath never
-// stalls, so tready only drops in reset and in the first cycle after it.
-// Table writes and commits of the engine are merged here with those of
-// software, which the registers refuse for the chain the engine owns.
+// Seablite-DPD top: four transmit chains, the adaptation engine, the register
+// block and the glue between them. The datapath never stalls, so tready only
+// drops in reset and in the first cycle after it. The glue merges the table
+// writes and commits of the engine with those of software, which the
+// registers refuse for the chain the engine owns.
 module sbd_dpd (
     input wire clk,
     input wire rst_n,
@@ -41,35 +41,6 @@ module sbd_dpd (
   localparam LANE_W = `SBD_COMMIT_LANE_W;
   localparam TABLE_SEL_W = $clog2(`SBD_TABLES);
   localparam BOUND_SQ_W = 2 * (`SBD_SAMPLE_W + 1);
-
-  // Beat counter
-  reg [`SBD_BEAT_CNT_W-1:0] beat_count_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      beat_count_reg <= {`SBD_BEAT_CNT_W{1'b0}};
-    end else begin
-      beat_count_reg <= beat_count_reg + 1'b1;
-    end
-  end
-
-  // Stream handshakes
-  reg ready_reg;
-
-  always @(posedge clk) begin
-    ready_reg <= rst_n;
-  end
-
-  // The synchronous reset reaches the output registers only at the first
-  // edge, so the outputs that must be quiet in reset are also gated with
-  // rst_n to cover the first reset cycle.
-  wire ready = ready_reg & rst_n;
-
-  assign s_axis_tx_tready  = {CH{ready}};
-  assign s_axis_obs_tready = ready;
-
-  // The register map ignores pprot
-  wire unused_inputs = &{1'b0, s_apb_pprot};
 
   // Chain and register connections
   wire [CH*EN_W-1:0] cfr_enable;
@@ -129,20 +100,68 @@ module sbd_dpd (
   wire engine_wr_en;
   wire engine_rd_en;
 
+  // Top-level glue
+  wire [`SBD_BEAT_CNT_W-1:0] beat_count;
+  wire [CH-1:0] tx_valid;
+  wire obs_valid;
+  wire [`SBD_CHAIN_SEL_W-1:0] obs_sel;
+  wire [CH-1:0] chain_tbl_wr_en;
+  wire [CH*TABLE_SEL_W-1:0] chain_tbl_wr_table;
+  wire [CH*`SBD_INDEX_W-1:0] chain_tbl_wr_entry;
+  wire [CH*`SBD_TABLE_WORD_W-1:0] chain_tbl_wr_data;
+  wire [CH-1:0] chain_commit_req;
+  wire [CH*`SBD_BEAT_CNT_W-1:0] chain_commit_beat;
+  wire [CH*LANE_W-1:0] chain_commit_lane;
+
+  sbd_top_glue u_glue (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .beat_count           (beat_count),
+      .s_axis_tx_tvalid     (s_axis_tx_tvalid),
+      .s_axis_tx_tready     (s_axis_tx_tready),
+      .s_axis_obs_tvalid    (s_axis_obs_tvalid),
+      .s_axis_obs_tready    (s_axis_obs_tready),
+      .s_apb_pprot          (s_apb_pprot),
+      .tx_valid             (tx_valid),
+      .obs_valid            (obs_valid),
+      .chain_data           (chain_data),
+      .chain_valid          (chain_valid),
+      .m_dac_data           (m_dac_data),
+      .m_dac_valid          (m_dac_valid),
+      .obs_sel              (obs_sel),
+      .m_obs_sel            (m_obs_sel),
+      .software_tbl_wr_en   (tbl_wr_en),
+      .software_tbl_wr_table(tbl_wr_table),
+      .software_tbl_wr_entry(tbl_wr_entry),
+      .software_tbl_wr_data (tbl_wr_data),
+      .software_commit_req  (commit_req),
+      .software_commit_beat (commit_beat),
+      .software_commit_lane (commit_lane),
+      .engine_tbl_wr_en     (engine_tbl_wr_en),
+      .engine_tbl_wr_table  (engine_tbl_wr_table),
+      .engine_tbl_wr_entry  (engine_tbl_wr_entry),
+      .engine_tbl_wr_data   (engine_tbl_wr_data),
+      .engine_commit_req    (engine_commit_req),
+      .engine_commit_beat   (engine_commit_beat),
+      .chain_tbl_wr_en      (chain_tbl_wr_en),
+      .chain_tbl_wr_table   (chain_tbl_wr_table),
+      .chain_tbl_wr_entry   (chain_tbl_wr_entry),
+      .chain_tbl_wr_data    (chain_tbl_wr_data),
+      .chain_commit_req     (chain_commit_req),
+      .chain_commit_beat    (chain_commit_beat),
+      .chain_commit_lane    (chain_commit_lane)
+  );
+
   // Chains
   genvar k;
   generate
     for (k = 0; k < CH; k = k + 1) begin : g_chain
-      // The engine has priority on its own chain
-      wire engine_write = engine_tbl_wr_en[k];
-      wire engine_commit = engine_commit_req[k];
-
       sbd_chain u_chain (
           .clk(clk),
           .rst_n(rst_n),
-          .beat_count(beat_count_reg),
+          .beat_count(beat_count),
           .s_data(s_axis_tx_tdata[k*`SBD_BEAT_W+:`SBD_BEAT_W]),
-          .s_valid(s_axis_tx_tvalid[k] & ready),
+          .s_valid(tx_valid[k]),
           .m_data(chain_data[k*`SBD_BEAT_W+:`SBD_BEAT_W]),
           .m_valid(chain_valid[k]),
           .act_in_data(act_in_data[k*`SBD_BEAT_W+:`SBD_BEAT_W]),
@@ -162,17 +181,16 @@ module sbd_dpd (
           .act_bypass(act_bypass[k]),
           .act_shift(act_shift[k*`SBD_SHIFT_W+:`SBD_SHIFT_W]),
           .act_taps(act_taps[k*TAPS_W+:TAPS_W]),
-          .commit_req(commit_req[k] | engine_commit),
-          .commit_beat   (engine_commit ? engine_commit_beat :
-              commit_beat[k*`SBD_BEAT_CNT_W+:`SBD_BEAT_CNT_W]),
-          .commit_lane(engine_commit ? {LANE_W{1'b0}} : commit_lane[k*LANE_W+:LANE_W]),
+          .commit_req(chain_commit_req[k]),
+          .commit_beat(chain_commit_beat[k*`SBD_BEAT_CNT_W+:`SBD_BEAT_CNT_W]),
+          .commit_lane(chain_commit_lane[k*LANE_W+:LANE_W]),
           .active_bank(active_bank[k]),
           .commit_pending(commit_pending[k]),
           .commit_late(commit_late[k]),
-          .tbl_wr_en(tbl_wr_en[k] | engine_write),
-          .tbl_wr_table(engine_write ? engine_tbl_wr_table : tbl_wr_table),
-          .tbl_wr_entry(engine_write ? engine_tbl_wr_entry : tbl_wr_entry),
-          .tbl_wr_data(engine_write ? engine_tbl_wr_data : tbl_wr_data),
+          .tbl_wr_en(chain_tbl_wr_en[k]),
+          .tbl_wr_table(chain_tbl_wr_table[k*TABLE_SEL_W+:TABLE_SEL_W]),
+          .tbl_wr_entry(chain_tbl_wr_entry[k*`SBD_INDEX_W+:`SBD_INDEX_W]),
+          .tbl_wr_data(chain_tbl_wr_data[k*`SBD_TABLE_WORD_W+:`SBD_TABLE_WORD_W]),
           .resid_bound_sq(resid_bound_sq[k*BOUND_SQ_W+:BOUND_SQ_W]),
           .resid_inc(resid_inc[k*INC_W+:INC_W]),
           .sat_pulse(sat_pulse[k])
@@ -180,23 +198,16 @@ module sbd_dpd (
     end
   endgenerate
 
-  assign m_dac_data  = chain_data & {CH * `SBD_BEAT_W{rst_n}};
-  assign m_dac_valid = chain_valid & {CH{rst_n}};
-
   // Adaptation engine
-  wire [`SBD_CHAIN_SEL_W-1:0] obs_sel;
-
-  assign m_obs_sel = obs_sel & {`SBD_CHAIN_SEL_W{rst_n}};
-
   sbd_engine u_engine (
       .clk           (clk),
       .rst_n         (rst_n),
-      .beat_count    (beat_count_reg),
+      .beat_count    (beat_count),
       .dac_data      (chain_data),
       .dac_valid     (chain_valid),
       .act_in_data   (act_in_data),
       .s_obs_data    (s_axis_obs_tdata),
-      .s_obs_valid   (s_axis_obs_tvalid & ready),
+      .s_obs_valid   (obs_valid),
       .act_taps      (act_taps),
       .act_shift     (act_shift),
       .act_pending   (commit_pending),
@@ -229,7 +240,7 @@ module sbd_dpd (
   sbd_regs u_regs (
       .clk                (clk),
       .rst_n              (rst_n),
-      .beat_count         (beat_count_reg),
+      .beat_count         (beat_count),
       .s_apb_psel         (s_apb_psel),
       .s_apb_penable      (s_apb_penable),
       .s_apb_pwrite       (s_apb_pwrite),

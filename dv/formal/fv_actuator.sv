@@ -187,13 +187,13 @@ module fv_actuator (
 
   always_comb begin
     if (checking) begin
-      i_wait : assert (dut.wait_reg == model_wait);
-      if (model_wait) i_point : assert (dut.point_beat_reg == model_beat
-          && dut.point_lane_reg == model_lane && model_lane != 2'd3
+      i_wait : assert (dut.u_bank.wait_reg == model_wait);
+      if (model_wait) i_point : assert (dut.u_bank.point_beat_reg == model_beat
+          && dut.u_bank.point_lane_reg == model_lane && model_lane != 2'd3
           && model_beat - beat_count < 32'h7FFF_FFFF);
-      i_drain : assert (dut.drain_reg == model_drain);
-      if (settled >= 2'd1) i_bank_1 : assert (dut.bank_delay_reg[1] == expected_bank[1]);
-      if (settled >= 2'd2) i_bank_2 : assert (dut.bank_delay_reg[2] == expected_bank[2]);
+      i_drain : assert (dut.u_bank.drain_reg == model_drain);
+      if (settled >= 2'd1) i_bank_1 : assert (dut.u_bank.bank_delay_reg[1] == expected_bank[1]);
+      if (settled >= 2'd2) i_bank_2 : assert (dut.u_bank.bank_delay_reg[2] == expected_bank[2]);
     end
   end
 

@@ -139,6 +139,10 @@ GATES_CASE.pass_sum      = loop_cases:adapt_solution
 GATES_CASE.refine_ctrl   = loop_cases:adapt_solution
 GATES_CASE.solver_cache  = loop_cases:adapt_solution
 GATES_CASE.corr_rotate   = loop_cases:adapt_tap_sets
+GATES_CASE.act_bank      = dir_bank_swap
+GATES_CASE.act_history   = dir_bypass_switch
+GATES_CASE.act_output    = dir_bypass_switch
+GATES_CASE.top_glue      = dir_reset_traffic
 
 # Units laid out at a reduced size match no instance of the block, so their
 # netlists cannot stand in for RTL. gates-layouts names them as not run.
