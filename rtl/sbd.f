@@ -28,6 +28,7 @@ rtl/sbd_reader.v
 rtl/sbd_stream.v
 rtl/sbd_capture.v
 rtl/sbd_isqrt.v
+rtl/sbd_basis_rule.v
 rtl/sbd_corr_basis.v
 rtl/sbd_corr_lane.v
 rtl/sbd_corr_schedule.v
@@ -37,6 +38,8 @@ rtl/sbd_corr_operands.v
 rtl/sbd_corr_rotate.v
 rtl/sbd_corr_lanes.v
 rtl/sbd_corr_readback.v
+rtl/sbd_corr_control.v
+rtl/sbd_corr_z_term.v
 rtl/sbd_correlator.v
 rtl/sbd_rsqrt_seed.v
 rtl/sbd_rsqrt.v

@@ -32,8 +32,6 @@ module sbd_tablegen_terms #(
 
   localparam integer TABLES = `SBD_TABLES;
   localparam integer TABLE_W = $clog2(TABLES);
-  localparam integer TAP_W = `SBD_TAP_W;
-  localparam integer TAP_FIELD_W = 2 * TAP_W;
   localparam integer ENTRIES = `SBD_TABLE_ENTRIES;
   localparam integer ENTRY_W = `SBD_INDEX_W;
   localparam integer POINT_W = ENTRY_W + 1;
@@ -64,27 +62,15 @@ module sbd_tablegen_terms #(
   localparam [AMP_W-1:0] UNITY = 1 << AMP_FRAC;
   localparam [AMP_PROD_W-1:0] AMP_HALF = 1 << (AMP_FRAC - 1);
 
-  // Basis rule: order 0 only on the lowest table of a data tap, and a table
-  // that repeats an (m, l) pair is masked
-  reg [TABLES-1:0] mask_next;
-  reg [TABLES-1:0] first_next;
-  integer table_num;
-  integer lower;
+  // Basis rule of the taps
+  wire [TABLES-1:0] mask_next;
+  wire [TABLES-1:0] first_next;
 
-  always @(*) begin
-    for (table_num = 0; table_num < TABLES; table_num = table_num + 1) begin
-      mask_next[table_num]  = 1'b0;
-      first_next[table_num] = 1'b1;
-      for (lower = 0; lower < table_num; lower = lower + 1) begin
-        if (taps[lower*TAP_FIELD_W+:TAP_FIELD_W] == taps[table_num*TAP_FIELD_W+:TAP_FIELD_W]) begin
-          mask_next[table_num] = 1'b1;
-        end
-        if (taps[lower*TAP_FIELD_W+:TAP_W] == taps[table_num*TAP_FIELD_W+:TAP_W]) begin
-          first_next[table_num] = 1'b0;
-        end
-      end
-    end
-  end
+  sbd_basis_rule u_basis_rule (
+      .taps (taps),
+      .mask (mask_next),
+      .first(first_next)
+  );
 
   // Run control and term issue
   reg busy_reg;

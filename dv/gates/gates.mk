@@ -139,6 +139,8 @@ GATES_CASE.pass_sum      = loop_cases:adapt_solution
 GATES_CASE.refine_ctrl   = loop_cases:adapt_solution
 GATES_CASE.solver_cache  = loop_cases:adapt_solution
 GATES_CASE.corr_rotate   = loop_cases:adapt_tap_sets
+GATES_CASE.corr_control  = loop_cases:adapt_tap_sets
+GATES_CASE.corr_z_term   = loop_cases:adapt_tap_sets
 
 # Units laid out at a reduced size match no instance of the block, so their
 # netlists cannot stand in for RTL. gates-layouts names them as not run.

@@ -22,7 +22,7 @@ ROUNDS = 2
 ERR_FIRST = LANES
 SEED = 1
 
-# Product kinds, as in sbd_correlator.v
+# Product kinds, as in sbd_corr_operands.v
 KIND_IDLE, KIND_ERR, KIND_GRAM, KIND_BVEC, KIND_EE, KIND_EZ = range(6)
 KIND_W = 3
 INDEX_W = 5

@@ -213,7 +213,7 @@ bind sbd_correlator sbd_correlator_checker u_checker (
     .s_pair_y    (s_pair_y),
     .s_pair_last (s_pair_last),
     .lane_write  (lane_write),
-    .slot_first  (iss_slot_first_reg),
+    .slot_first  (slot_first),
     .issue_acc   (lane_issue_acc),
     .issue_entry (lane_issue_entry)
 );
