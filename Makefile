@@ -105,6 +105,8 @@ PNR_UNIT.act_bank        = sbd_act_bank
 PNR_UNIT.act_history     = sbd_act_history
 PNR_UNIT.act_output      = sbd_act_output
 PNR_UNIT.top_glue        = sbd_top_glue
+PNR_UNIT.corr_control    = sbd_corr_control
+PNR_UNIT.corr_z_term     = sbd_corr_z_term
 PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_readback \
           solver_load rsqrt solver_vec regs corr_sums corr_tree corr_schedule stream divider \
           sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store act_lane \
@@ -112,7 +114,8 @@ PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_rea
           align_ctrl align_sums align_gain align_result xcorr ram_sp \
           corr_operands corr_rotate pass_core pass_scale pass_mul pass_sum refine_ctrl solver_cache \
           cfr_search_ctrl cfr_alloc cfr_cancel_ctrl chain_input \
-          act_bank act_history act_output top_glue
+          act_bank act_history act_output top_glue \
+          corr_control corr_z_term
 # Units with many ports per cell need a larger die to fit their pins
 PNR_UTIL.engine_regs     = 30
 PNR_UTIL.corr_readback   = 12

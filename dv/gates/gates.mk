@@ -147,6 +147,8 @@ GATES_CASE.act_bank      = dir_bank_swap
 GATES_CASE.act_history   = dir_bypass_switch
 GATES_CASE.act_output    = dir_bypass_switch
 GATES_CASE.top_glue      = dir_reset_traffic
+GATES_CASE.corr_control  = loop_cases:adapt_tap_sets
+GATES_CASE.corr_z_term   = loop_cases:adapt_tap_sets
 
 # Units laid out at a reduced size match no instance of the block, so their
 # netlists cannot stand in for RTL. gates-layouts names them as not run.
