@@ -75,6 +75,10 @@ Addresses and data are hexadecimal, cycles and lengths decimal.
    * - ``WAITNZ cycle addr mask timeout``
      - ``tb_loop``
      - as ``WAIT``, until ``prdata & mask`` is non-zero
+   * - ``WRST cycle addr data strb length``
+     - both
+     - write held in reset, setup phase in ``cycle - 1`` and ``psel`` and ``penable`` high for
+       ``length`` cycles from ``cycle``, all inside a reset, with ``pready`` low throughout
    * - ``DUMP cycle length chains``
      - ``tb_loop``
      - log the DAC beat and the PA outputs of the chains in the mask for ``length`` cycles
@@ -82,8 +86,12 @@ Addresses and data are hexadecimal, cycles and lengths decimal.
 APB commands start at cycle 0 and are at least two cycles apart, and the
 setup phase is driven in the cycle before the access. Commands run in file
 order. When a wait ends, every later command moves by the time it waited,
-so a reset or dump placed after a wait follows it. An access inside a reset
-is a mismatch. An access in the first cycle after a reset has its setup
+so a reset or dump placed after a wait follows it. A ``W`` or ``R`` access
+inside a reset is a mismatch, and so is any cycle of a ``WRST`` outside one. A
+``WRST`` must come after its ``RST`` in the file, and the next APB command
+may start one cycle after its last access cycle. ``run.py`` writes these lines
+but never gives them to the model, because a write in reset must change
+nothing. An access in the first cycle after a reset has its setup
 phase in the last reset cycle, and a command in cycle 0 does the same with
 the power-on reset. For example, the lines
 

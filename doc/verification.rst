@@ -333,6 +333,30 @@ top-level and closed-loop case.
        lane field
    * - ``dir_gain_limit_upper``
      - a ``GAIN_LIMIT`` write above 16 bits is refused as above the limit
+   * - ``dir_register_walk``
+     - every register of the map at its header offset: the reset value, then
+       all ones, all zeros, alternating bits, a walking one and a walking zero,
+       each written at a rotating byte offset and read back against the
+       register tables, with the rules of ``CFR_CTRL``, ``ACT_CTRL`` and
+       ``SEQ_CTRL`` and the limits judged for each pattern. Read-only registers
+       and counters keep their value, ``IRQ_STATUS`` clears only the late
+       commit bits written as one, ``SEQ_CMD`` takes a stop alone and refuses
+       start with initialise, and ``TBL_SLOPE``, ``PULSE_DATA`` and ``MEM_DATA``
+       store every pattern and step their address. A partial write to each
+       register changes nothing. Every unmapped word below 0x500, and every
+       address at 0x500 or above that differs from a register in one of bits
+       8 to 15, answers ``pslverr`` with zero data. A last read of every
+       register finds the value it was left with
+   * - ``dir_apb_in_reset``
+     - every writable register written in reset with ``psel`` and
+       ``penable`` high for one to five cycles, in resets of 3 to 80 cycles.
+       ``pready`` stays low, and after the reset every register reads its reset
+       value, the engine is idle after a start or initialise written in reset,
+       no commit is pending and the pulse tap written before the reset is kept
+   * - ``dir_late_commit_clear``
+     - a W1C of ``LATE_COMMIT`` one cycle before, in and one cycle after the
+       cycle of its event, on every chain. The bit stays set in the first two
+       and is clear in the third, with ``irq`` compared in every cycle
    * - ``dir_irq_sources``
      - each of the 16 datapath status bits raised by its own event (a dropped
        peak, residual samples, a late commit, a saturated beat), first masked,
@@ -385,10 +409,25 @@ bypassed stream is the input 148 cycles on.
 
 The stream cases run with ``python3 dv/tests/run.py --only NAME``, and the
 closed-loop ones with ``python3 dv/tests/loop_irq.py``,
-``python3 dv/tests/loop_reset.py`` and ``python3 dv/tests/loop_access.py``. An
-access phase inside reset is a testbench error, so there only ``pready`` low is
-checked, while a setup phase in the last reset cycle is driven by
-``edge_setup_in_reset`` below.
+``python3 dv/tests/loop_reset.py`` and ``python3 dv/tests/loop_access.py``. A
+plain access phase inside reset is a testbench error. Writes in reset are
+driven by the ``WRST`` command of the testbench in ``dir_apb_in_reset``, and a
+setup phase in the last reset cycle by ``edge_setup_in_reset`` below.
+
+On the present RTL ``dir_register_walk`` fails and is listed as a known
+failure. A ``PULSE_DATA`` write with partial strobes is refused but still
+steps the tap field of ``PULSE_ADDR``, which the interface specification
+forbids. The reference model stepped it as well, and now follows the
+specification, so the four top-level soak cases fail for the same reason and
+are listed too. Counter saturation at 2^32 - 1 and the wrap of the beat
+counter take too many cycles for a top-level case and are not checked.
+
+We drew twelve random one-line faults in ``sbd_regs`` and ``sbd_regs_chain``
+with the mutant operators and ran the register cases on each RTL copy.
+``dir_registers`` failed on 9 of them, ``dir_register_walk`` and
+``dir_apb_in_reset`` on 10 each and ``dir_late_commit_clear`` on 4, and two
+faults in ``sbd_regs_chain`` passed every case. Those two have not been
+looked into. This was RTL only, and no netlist was run.
 
 Interface edge rules
 --------------------
@@ -737,7 +776,7 @@ laid out with two generators. The three table generator units and
      - Case
      - Instances with the netlist
    * - ``regs``
-     - ``dir_registers``
+     - ``dir_registers``, then ``dir_register_walk`` and ``dir_apb_in_reset`` (not run yet)
      - 1
    * - ``sequencer``, ``engine_regs``
      - ``control_reset_capture``
@@ -766,4 +805,6 @@ XOR, ``dir_isolated_peak`` reports 1,012 mismatching cycles, and with the
 AND gate that drives ``prdata[3]`` of the routed register block changed to
 an OR, ``dir_registers`` fails at the ``ID`` read. A random gate change
 elsewhere in the register block was not caught by ``dir_registers``,
-because the case reads out only part of the block.
+because the case reads out only part of the block. The register block
+therefore also runs ``dir_register_walk`` and ``dir_apb_in_reset``, which read
+out every register. That run has not been made on the routed netlist yet.

@@ -93,6 +93,12 @@ ENGINE_RO = list(range(0x090, 0x0C8, 4))
 REG_SEQ_CMD = 0x044
 REG_MEM_ADDR = 0x0D0
 REG_MEM_DATA = 0x0D4
+SEQ_START = 0x1
+SEQ_INIT = 0x4
+
+# Engine memories behind MEM_DATA, in words
+MEM_WORDS = {0: 8193, 1: 8193, 2: 1956, 3: 48, 4: 48, 5: 48, 6: 96}
+MEM_COEF = 3
 
 IRQ_ACT_SAT = 0
 IRQ_CFR_DROP = 4
@@ -346,6 +352,11 @@ def _s16(v):
     return v - 0x10000 if v & 0x8000 else v
 
 
+def _sext18(v):
+    v &= 0x3FFFF
+    return v - 0x40000 if v & 0x20000 else v
+
+
 def _u16(v):
     return int(v) & 0xFFFF
 
@@ -385,6 +396,7 @@ class _Segment:
         irq_en = []
         irq_clr = []
         reg = dict(irq_en=0, tbl_addr=0, tbl_gain=0, tbl_slope=0, pulse_addr=0, mem_addr=0)
+        coef = {}
         engine = {addr: value[0] for addr, value in ENGINE_REGS.items()}
         creg = [dict(ctrl=0, thr1=RST_THR, thr2=RST_THR, gain1=GAIN_UNITY,
                      gain2=GAIN_UNITY, act=RST_ACT_CTRL, taps=RST_ACT_TAPS,
@@ -478,13 +490,19 @@ class _Segment:
                                      | (_u16(rams.pulse[k, tap, 1]) << 16))
                         else:
                             rdata = None
-                    reg["pulse_addr"] = (a & 0x3000) | ((a + 1) & 0x7F)
+                    # A partial write changes nothing, not even the tap
+                    if not write or strb == 0xF:
+                        reg["pulse_addr"] = (a & 0x3000) | ((a + 1) & 0x7F)
                 elif off in ENGINE_REGS:
                     reset_value, bits, largest = ENGINE_REGS[off]
                     rdata = 0 if off == REG_SEQ_CMD else engine[off]
                     if write and off == REG_SEQ_CMD:
-                        raise ModelError("the model keeps the adaptation engine idle")
-                    if write and bits is None:
+                        # A stop while the engine is idle is accepted and does nothing
+                        if data & SEQ_START and data & SEQ_INIT:
+                            ok = False
+                        elif data & (SEQ_START | SEQ_INIT) and strb == 0xF:
+                            raise ModelError("the model keeps the adaptation engine idle")
+                    elif write and bits is None:
                         ok = False
                     elif write and bits == 0:
                         engine[off] = 0
@@ -500,7 +518,18 @@ class _Segment:
                     if write and strb == 0xF:
                         reg["mem_addr"] = data & 0x3FFFFF
                 elif off == REG_MEM_DATA:
-                    raise ModelError("engine memories are not modelled")
+                    # Only the current coefficients are held, and only what this segment wrote
+                    a = reg["mem_addr"]
+                    k, memory, word = (a >> 20) & 3, (a >> 16) & 15, a & 0xFFFF
+                    ok = word < MEM_WORDS.get(memory, 0)
+                    if write:
+                        ok = ok and memory == MEM_COEF and strb == 0xF
+                        if ok:
+                            coef[k, word] = _sext18(data) & MAX32
+                    elif ok:
+                        rdata = coef.get((k, word)) if memory == MEM_COEF else None
+                    if ok:
+                        reg["mem_addr"] = a + 1
                 else:
                     ok, rdata = False, 0
             else:

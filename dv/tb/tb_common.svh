@@ -15,6 +15,7 @@
   localparam byte KIND_WAIT = "P";
   localparam byte KIND_DUMP = "D";
   localparam byte KIND_RESET = "X";
+  localparam byte KIND_RESET_WRITE = "H";
 
   typedef struct {
     byte         kind;
@@ -208,6 +209,11 @@
         count = $sscanf(line, "R %d %h %h %h %h", command.cycle, command.addr, command.data,
                         command.mask, command.slverr);
         command.kind = KIND_READ;
+      end else if (kind == "WRST") begin
+        count = $sscanf(line, "WRST %d %h %h %h %d", command.cycle, command.addr, command.data,
+                        command.strb, command.length);
+        if (command.length <= 0) count = 0;
+        command.kind = KIND_RESET_WRITE;
       end else if (kind == "RST") begin
         count = $sscanf(line, "RST %d %d", command.cycle, command.length) + 3;
         if (command.length <= 0) count = 0;
@@ -238,10 +244,11 @@
       end
       if (count != 5) fail_now({"bad line in cmds.txt: ", line});
 
-      if (command.kind inside {KIND_WRITE, KIND_READ, KIND_WAIT}) begin
+      if (command.kind inside {KIND_WRITE, KIND_READ, KIND_WAIT, KIND_RESET_WRITE}) begin
         if (command.cycle < last_bus + 2 || command.cycle < 0)
           fail_now({"APB commands closer than 2 cycles: ", line});
         last_bus = command.cycle;
+        if (command.kind == KIND_RESET_WRITE) last_bus += command.length - 1;
       end
       commands.push_back(command);
     end
@@ -262,14 +269,14 @@
   // Every transfer signal holds from setup to access, pprot and a read's pwdata too
   task automatic drive_apb(command_t command, logic access);
     if (!access) begin
-      s_apb_pwdata = command.kind == KIND_WRITE ? command.data : $urandom;
+      s_apb_pwdata = command.kind inside {KIND_WRITE, KIND_RESET_WRITE} ? command.data : $urandom;
       s_apb_pprot  = 3'($urandom);
     end
     s_apb_psel    = 1'b1;
     s_apb_penable = access;
-    s_apb_pwrite  = command.kind == KIND_WRITE;
+    s_apb_pwrite  = command.kind inside {KIND_WRITE, KIND_RESET_WRITE};
     s_apb_paddr   = command.addr;
-    s_apb_pstrb   = command.kind == KIND_WRITE ? command.strb : 4'b0000;
+    s_apb_pstrb   = s_apb_pwrite ? command.strb : 4'b0000;
   endtask
 
   // Script commands run in file order. A WAIT polls every POLL_INTERVAL
@@ -307,7 +314,9 @@
     start_events(cycle);
     rst_n  = !in_reset(cycle);
     access = next_access();
-    if (access == cycle) drive_apb(commands[next_command], 1'b1);
+    if (access >= 0 && commands[next_command].kind == KIND_RESET_WRITE && access <= cycle)
+      drive_apb(commands[next_command], 1'b1);
+    else if (access == cycle) drive_apb(commands[next_command], 1'b1);
     else if (access == cycle + 1) drive_apb(commands[next_command], 1'b0);
     else drive_idle_apb();
   endtask
@@ -332,12 +341,28 @@
     end
   endtask
 
+  // A write in reset never sees pready, and the reads after the reset show that it
+  // changed nothing. Its setup phase and every access cycle must lie inside the reset.
+  task automatic finish_reset_write(int cycle, command_t command, int access);
+    if (!in_reset(cycle) || (cycle == access && !in_reset(cycle - 1)))
+      mismatch(cycle, $sformatf("write in reset to %h outside reset", command.addr));
+    if (s_apb_pready !== 1'b0)
+      mismatch(cycle, $sformatf("pready %b at write in reset to %h", s_apb_pready, command.addr));
+    if (cycle == access + command.length - 1) next_command++;
+  endtask
+
   task automatic finish_access(int cycle);
     command_t command;
     string    kind_text;
     int       chain;
+    int       access;
 
-    if (next_access() != cycle) return;
+    access = next_access();
+    if (access >= 0 && commands[next_command].kind == KIND_RESET_WRITE && access <= cycle) begin
+      finish_reset_write(cycle, commands[next_command], access);
+      return;
+    end
+    if (access != cycle) return;
     command = commands[next_command];
     if (in_reset(cycle)) begin
       next_command++;

@@ -71,6 +71,7 @@ class Case:
         self.tbl_gain = 0
         self.tbl_slope = 0
         self.epoch = 0
+        self.reset_length = 0
 
     # APB commands, at least two cycles apart and in cycle order
 
@@ -111,6 +112,7 @@ class Case:
         self.cmds.append(("RST", cycle, length))
         self.now = cycle + length + 1
         self.epoch = cycle + length
+        self.reset_length = length
 
     # Transmit stimulus
 
@@ -143,9 +145,25 @@ class Case:
 
     # Model run and the checks that do not come from the model
 
+    def write_in_reset(self, addr, data, at, length=1, strb=0xF):
+        """A write in reset, set up in cycle at - 1, with PSEL and PENABLE high for length cycles.
+
+        Every cycle must lie inside the last reset, and the model never sees the write.
+        """
+        start, stop = self.epoch - self.reset_length, self.epoch
+        if self.reset_length == 0 or at - 1 < start or at + length > stop:
+            raise ValueError(f"write in reset at {at} is not inside the reset {start}..{stop - 1}")
+        if self.cmds[-1][0] == "WRST" and at - 1 <= self.cmds[-1][1] + self.cmds[-1][5] - 1:
+            raise ValueError(f"write in reset at {at} overlaps the one before")
+        self.cmds.append(("WRST", at, addr, data & MAX32, strb, length))
+
     def finish(self):
+        model = [index for index, c in enumerate(self.cmds) if c[0] != "WRST"]
         result = SbdModel().run(self.tvalid, self.tdata,
-                                [c[:3] if c[0] == "R" else c for c in self.cmds])
+                                [self.cmds[i][:3] if self.cmds[i][0] == "R" else self.cmds[i]
+                                 for i in model])
+        answers = dict(zip(model, result["apb"]))
+        result["apb"] = [answers.get(index) for index in range(len(self.cmds))]
         for index, (value, mask, err) in self.expected.items():
             kind, cycle, addr = self.cmds[index][:3]
             rdata, slverr = result["apb"][index]

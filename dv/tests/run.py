@@ -76,10 +76,13 @@ def write_case(name, builder):
     tdata = np.asarray(tdata, dtype=np.int64)
     cycles = len(tvalid)
 
-    # A read may carry a compare mask as a fourth field, which the model never sees
+    # A read may carry a compare mask as a fourth field, which the model never sees.
+    # A write in reset is a bench command only, because it must change nothing.
     model_cmds = []
     masks = []
     for command in cmds:
+        if command[0] == "WRST":
+            continue
         if command[0] == "R" and len(command) > 3:
             masks.append(command[3])
             command = command[:3]
@@ -88,6 +91,7 @@ def write_case(name, builder):
         model_cmds.append(tuple(command))
 
     result = SbdModel().run(tvalid, tdata, model_cmds)
+    answers = iter(zip(model_cmds, masks, result["apb"]))
 
     folder = os.path.join(CASES, name)
     os.makedirs(folder, exist_ok=True)
@@ -103,7 +107,13 @@ def write_case(name, builder):
             handle.write(f"{valid} {line_irq} {beats}\n")
 
     with open(os.path.join(folder, "cmds.txt"), "w") as handle:
-        for command, mask, answer in zip(model_cmds, masks, result["apb"]):
+        for original in cmds:
+            if original[0] == "WRST":
+                _, cycle, addr, data, strb, length = original
+                handle.write(f"WRST {cycle} {addr:04x} {data & 0xFFFFFFFF:08x} {strb:x} "
+                             f"{length}\n")
+                continue
+            command, mask, answer = next(answers)
             kind, cycle = command[0], command[1]
             if kind == "RST":
                 handle.write(f"RST {cycle} {command[2]}\n")
