@@ -528,6 +528,89 @@ A verify capture that is discarded on every try also marks the chain
 skipped. ``corner_verify_discard`` accepts either, and ``edge_verify_skip``
 requires ``SKIPPED`` and the skip bit.
 
+Table ownership and engine hangs
+--------------------------------
+
+``dv/tests/loop_guard.py`` looks for two kinds of release blocker on the
+closed-loop bench: tables that reach the active bank without a verify that
+judged them, and an engine step that never ends. Each case is its own
+``run.py`` suite, named ``loop_`` and the case name. Expected values come
+from the adaptation description, the interface specification and the
+adaptation model, and the receiver noise is off unless a case says
+otherwise. The whole set takes about four minutes of simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``guard_commit_steps``
+     - in generate, verify before, commit and verify after, a software
+       ``COMMIT``, a shadow-table write and an ``ACT_TAPS`` write for the
+       owned chain are refused and change nothing, and the DAC output then
+       matches the tables of the current coefficients
+   * - ``guard_commit_pending``
+     - a software commit taken in solve, with its point 2,900 beats past
+       the start of generate. The iteration finishes, the bound checkers see
+       no engine table write while the swap is pending, and the DAC output
+       matches the tables of the coefficients that were kept
+   * - ``guard_commit_lead``
+     - the engine swap comes ``COMMIT_LEAD`` cycles after the commit step
+       begins, for leads of 256 and 100, without ``LATE_COMMIT``
+   * - ``guard_commit_wait``
+     - a software commit 100,000 beats ahead holds the capture back, and a
+       stop then leaves the engine idle only after the point, with no
+       discard and no event
+   * - ``guard_init_pending``
+     - an initialise written while a software commit is pending ends after
+       its point with both banks holding the tables of the current
+       coefficients
+   * - ``guard_initialise``
+     - both banks after an initialise match the actuator model of the
+       current coefficients sample by sample
+   * - ``guard_zero_gain``
+     - feedback of the receiver DC alone, with ``ALIGN_RATIO`` at 16, passes
+       the delay search and fits a zero gain, so every accumulator column is
+       empty and the iteration ends in ``PIVOT_FAIL``
+   * - ``guard_small_gain``
+     - a receiver gain of -95 dB gives a fitted gain of about one LSB,
+       whose reciprocal ``W·2^-S`` must still be within 2^-12 of the fit,
+       and a whole iteration at that gain must end
+   * - ``guard_verify_zero_gain``
+     - with both verify captures seeing the receiver DC alone, the
+       iteration ends with ``ITER_DONE`` and no failure bit, and the DAC
+       output matches the coefficients kept or restored
+   * - ``guard_gain_limit_zero``
+     - ``GAIN_LIMIT`` at zero writes zero tables, which are on the DAC during
+       verify after and are rolled back with ``ROLLBACK`` and ``ITER_DONE``
+       alone
+   * - ``guard_first_reason``
+     - a zero drive under a rail window counts a clipping discard and not a
+       low-power one, and a zero drive with an observation dropout counts an
+       observation discard
+   * - ``guard_empty_mask``
+     - a start in idle mode and a start in continuous mode with an empty
+       mask raise nothing and leave the engine idle
+   * - ``guard_bypass_verify``
+     - current coefficients whose tables the model finds 3.6 times worse
+       are rolled back in traffic, and must be rolled back as well when
+       bypass is set from correlate on
+   * - ``guard_feedback_step``
+     - the same tables must be rolled back when a -10 dB feedback step of
+       200 cycles falls inside the verify capture before the commit
+
+Six of these cases fail on the present RTL and are listed as known
+failures. ``guard_zero_gain`` ends in ``ALIGN_FAIL`` instead, and
+``guard_verify_zero_gain`` and ``guard_gain_limit_zero`` roll back as they
+should but also raise ``ALIGN_FAIL``, which the interrupt table of the
+interface specification gives only for the delay search of a main capture.
+In ``guard_small_gain`` the reciprocal is taken of the rounded gain, with
+``S`` at zero. The last two show that the verify rule can keep bad tables.
+With bypass set, both verify captures see the same bypassed output, and a
+feedback step inflates ``E_old``. Nothing in the adaptation description
+prevents either, so these are open questions for the specification as much
+as for the RTL.
+
 Random soak
 -----------
 

@@ -1,0 +1,930 @@
+#!/usr/bin/env python3
+"""Closed-loop cases for table ownership, commits around generate and engine hangs."""
+import sys
+
+import numpy as np
+
+import loop
+import loop_cases as lc
+import loop_control as lcon
+import loop_irq as li
+import loop_reset as lr
+import loop_verify as lv
+import sbd_adapt_model as am
+from cases_header import load_header
+
+sm = loop.sm
+H = load_header()
+MAX32 = 0xFFFFFFFF
+
+STATUS_STEP = H.SBD_SEQ_STATUS_STEP_MASK
+ACT_PENDING = H.SBD_ACT_STATUS_PENDING
+ACT_LOADED = H.SBD_ACT_STATUS_LOADED0 | H.SBD_ACT_STATUS_LOADED1
+FAILURES = H.SBD_IRQ_SKIPPED | H.SBD_IRQ_PIVOT_FAIL | H.SBD_IRQ_ALIGN_FAIL
+OTHER_TAPS = 0x01234567
+
+# Receiver that gives its DC offset alone: signal and noise scaled to nothing
+DC_ONLY = (100, -60)
+DC_PLUSARGS = [f"+orx_dc_i={DC_ONLY[0]}", f"+orx_dc_q={DC_ONLY[1]}", "+orx_burst_db=-300"]
+LONG_WINDOW = 100_000_000
+# A flat correlation passes the peak test at a ratio of 1.0
+FLAT_RATIO = 16
+
+
+def chain_reg(chain, name):
+    return H.SBD_CHAIN_REG(chain, getattr(H, "SBD_REG_" + name))
+
+
+def start_single(script, chain):
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+
+
+def wait_step(script, tag, step, name):
+    script.wait(H.SBD_REG_SEQ_STATUS, STATUS_STEP, step, lc.ITER_TIMEOUT, label=(tag, name))
+
+
+def finish(script, tag):
+    script.wait(H.SBD_REG_IRQ_STATUS, li.ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
+                label=(tag, "event"))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=(tag, "idle"))
+    script.read(H.SBD_REG_ITER_CYCLES, label=(tag, "iter_cycles"))
+
+
+def check_step(check, name, value, step):
+    check(name, value & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP) == H.SBD_SEQ_STATUS_BUSY | step,
+          f"SEQ_STATUS {value:08x}, want step {step}")
+
+
+def check_final(check, tag, group, window, chain, old):
+    """Iteration done, and the DAC output on the tables of whichever set is current."""
+    regs, words = group["regs"], group["words"]
+    bits = regs["irq"] & li.ENGINE
+    check(f"{tag}/iter_done", bits & H.SBD_IRQ_ITER_DONE, li.names(bits))
+    check(f"{tag}/no_failure_bits", not bits & FAILURES, li.names(bits))
+    status = regs["status"]
+    check(f"{tag}/idle", status & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP) == 0,
+          f"SEQ_STATUS {status:08x}")
+    act = regs["act_status"]
+    check(f"{tag}/banks_loaded", act & (ACT_LOADED | ACT_PENDING) == ACT_LOADED,
+          f"ACT_STATUS {act:x}")
+
+    current = lc.coefficient_values(words[lc.MEM_CURRENT])
+    previous = lc.coefficient_values(words[lc.MEM_PREVIOUS])
+    pending = lc.coefficient_values(words[lc.MEM_PENDING])
+    if bits & H.SBD_IRQ_ROLLBACK:
+        print(f"  info {tag} rolled back")
+        check(f"{tag}/current_restored", np.array_equal(current, old),
+              lc.first_difference(current, old))
+        other = pending
+    else:
+        print(f"  info {tag} kept")
+        check(f"{tag}/current_pending", np.array_equal(current, pending),
+              lc.first_difference(current, pending))
+        check(f"{tag}/previous_old", np.array_equal(previous, old),
+              lc.first_difference(previous, old))
+        other = old
+    lcon.check_dac(check, f"{tag}", window, chain, current, other)
+
+
+# Software commits and table writes from generate to verify after
+
+STEPS_CHAIN = 1
+STEPS_SEED = 81
+OWNED_STEPS = {H.SBD_STEP_GENERATE: "generate", H.SBD_STEP_VERIFY_BEFORE: "verify_before",
+               H.SBD_STEP_COMMIT: "commit", H.SBD_STEP_VERIFY_AFTER: "verify_after"}
+
+
+def steps_script():
+    chain = STEPS_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, STEPS_SEED))
+    script.write(chain_reg(chain, "COMMIT_BEAT"), 0)
+    start_single(script, chain)
+    tag = "run"
+    for step, name in OWNED_STEPS.items():
+        wait_step(script, tag, step, f"at_{name}")
+        # A late point, so an accepted commit would swap at once
+        script.write(chain_reg(chain, "COMMIT"), 0, err=True)
+        script.write(H.SBD_REG_TBL_ADDR, chain << H.SBD_TBL_ADDR_CHAIN_SHIFT | 9)
+        script.write(H.SBD_REG_TBL_SLOPE, 0x7FFF7FFF, err=True)
+        script.read(H.SBD_REG_TBL_ADDR, MAX32, chain << H.SBD_TBL_ADDR_CHAIN_SHIFT | 9)
+        script.write(chain_reg(chain, "ACT_TAPS"), OTHER_TAPS, err=True)
+        script.read(chain_reg(chain, "ACT_TAPS"), MAX32, H.SBD_RST_ACT_TAPS)
+        script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, f"act_{name}"))
+        script.read(H.SBD_REG_SEQ_STATUS, label=(tag, f"still_{name}"))
+    finish(script, tag)
+    script.read(H.SBD_REG_IRQ_STATUS, H.SBD_IRQ_LATE_COMMIT(chain), 0)
+    lcon.settle_and_dump(script, "final", chain)
+    lcon.closing_state(script, "final", chain)
+    return script
+
+
+def check_steps(groups, check, windows):
+    regs = groups["run"]["regs"]
+    for step, name in OWNED_STEPS.items():
+        check_step(check, f"run/still_{name}", regs[f"still_{name}"], step)
+        act = regs[f"act_{name}"]
+        # In commit the engine's own swap is pending
+        if step != H.SBD_STEP_COMMIT:
+            check(f"run/no_pending_{name}", act & ACT_PENDING == 0, f"ACT_STATUS {act:x}")
+    check_final(check, "final", groups["final"], windows.get("final"), STEPS_CHAIN,
+                lc.coefficients(lc.RESET_TAPS, STEPS_SEED))
+
+
+# Software commit taken in solve and still pending when generate begins
+
+PENDING_CHAIN = 2
+PENDING_SEED = 82
+PENDING_LANE = 1
+# Beats from the start to the point, which lies past the start of generate
+# (about 192,100 beats on, read back as gen_beat) and inside verify before
+PENDING_POINT = 195_000
+
+
+def pending_script():
+    chain = PENDING_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, PENDING_SEED))
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    start = (script.cycle + 16384) & ~15
+    lc.align_to_beat(script, start, ("run", "aligned"))
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    script.points = {"start": start, "point": start + PENDING_POINT}
+
+    tag = "run"
+    wait_step(script, tag, H.SBD_STEP_SOLVE, "at_solve")
+    script.write(chain_reg(chain, "COMMIT_BEAT"), start + PENDING_POINT)
+    script.write(chain_reg(chain, "COMMIT"), PENDING_LANE)
+    script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "commit_beat"))
+    script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, "act_commit"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "still_solve"))
+    wait_step(script, tag, H.SBD_STEP_GENERATE, "at_generate")
+    script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "gen_beat"))
+    script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, "act_generate"))
+    finish(script, tag)
+    lcon.settle_and_dump(script, "final", chain)
+    lcon.closing_state(script, "final", chain)
+    return script
+
+
+def check_pending(script):
+    def analyse(groups, check, windows):
+        regs = groups["run"]["regs"]
+        point = script.points["point"]
+        check_step(check, "run/still_solve", regs["still_solve"], H.SBD_STEP_SOLVE)
+        check("run/commit_taken", regs["act_commit"] & ACT_PENDING,
+              f"ACT_STATUS {regs['act_commit']:x} after the COMMIT write")
+        # The case means something only when the swap was still ahead at generate
+        gen = regs["gen_beat"]
+        check("run/pending_at_generate", regs["act_generate"] & ACT_PENDING and gen < point,
+              f"ACT_STATUS {regs['act_generate']:x} at beat {gen}, point {point} "
+              f"({point - gen} beats later)")
+        check_final(check, "final", groups["final"], windows.get("final"), PENDING_CHAIN,
+                    lc.coefficients(lc.RESET_TAPS, PENDING_SEED))
+    return analyse
+
+
+# Main capture of a receiver that gives DC alone
+
+ZERO_CHAIN = 3
+ZERO_SEED = 83
+
+
+def zero_gain_script():
+    chain = ZERO_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    script.write(H.SBD_REG_ALIGN_RATIO, FLAT_RATIO)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, ZERO_SEED))
+    script.read(chain_reg(chain, "ACT_STATUS"), label=("run", "act_before"))
+    start_single(script, chain)
+    tag = "run"
+    finish(script, tag)
+    results = [("irq", H.SBD_REG_IRQ_STATUS), ("status", H.SBD_REG_SEQ_STATUS),
+               ("act_status", chain_reg(chain, "ACT_STATUS"))]
+    for name, addr in results + list(lc.ALIGN_REGS.items()):
+        script.read(addr, label=(tag, name))
+    lc.read_results(script, tag, chain)
+    return script
+
+
+def check_zero_gain(groups, check, windows):
+    group = groups["run"]
+    regs = group["regs"]
+    data = lc.decode(group["words"])
+    z, y = data["z"], data["y"]
+    feedback = complex(*DC_ONLY)
+    check("run/dc_feedback", np.all(y == feedback), f"{int(np.sum(y != feedback))} samples differ")
+
+    # Alignment passes, and the fit of a constant gives G = 0
+    R = am.xcorr(*am.envelopes(z, y))
+    _, _, d_int, mu, fail = am.peak_and_fraction(R, FLAT_RATIO)
+    read = {name: lc.signed(regs[name], 32) for name in lc.ALIGN_REGS}
+    dut_int, dut_mu = read["align_delay"] & 0xFF, (read["align_delay"] >> 16) & 0xFFFF
+    check("run/model_align_pass", not fail, "")
+    check("run/align_delay", (dut_int, dut_mu) == (d_int, mu),
+          f"got {dut_int} {dut_mu}, want {d_int} {mu}")
+    h_read = np.array([read[f"farrow{k}"] for k in range(4)], np.int64)
+    y1 = am.farrow(y, dut_int, h_read)
+    G, d = am.gain_dc(z, y1)
+    G_read = complex(read["gain_i"], read["gain_q"])
+    d_read = complex(read["dc_i"], read["dc_q"])
+    check("run/gain_zero", G == 0 and G_read == 0, f"fit {G}, read {G_read}")
+    check("run/dc", max(abs(d_read.real - d.real), abs(d_read.imag - d.imag)) <= 1,
+          f"read {d_read}, fit {d}")
+    print(f"  info RECIP {read['recip_i']} {read['recip_q']} shift {read['recip_shift']}")
+
+    # With the reader values read back, every aligned sample and so every diagonal entry is zero
+    W_read = complex(read["recip_i"], read["recip_q"])
+    ytilde = am.reader(y1, d_read, W_read, read["recip_shift"])
+    u = am.basis(ytilde, lc.RESET_TAPS)
+    A, b, _, _ = am.accumulate(u, z, data["current"], taps=lc.RESET_TAPS)
+    check("run/accumulators", np.array_equal(data["A"], A) and np.array_equal(data["b"], b),
+          lc.first_difference(data["A"], A) or lc.first_difference(data["b"], b))
+    empty = np.real(np.diag(A)) <= 0
+    check("run/model_diagonal", empty.any(), f"{int(empty.sum())} of {len(empty)} empty columns")
+
+    bits = regs["irq"] & li.ENGINE
+    check("run/pivot_fail", bits == H.SBD_IRQ_PIVOT_FAIL, li.names(bits))
+    check("run/idle", regs["status"] & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP) == 0,
+          f"SEQ_STATUS {regs['status']:08x}")
+    check("run/iter_cycles", regs["iter_cycles"] == 0, f"ITER_CYCLES {regs['iter_cycles']}")
+    check("run/bank", regs["act_status"] == regs["act_before"],
+          f"ACT_STATUS {regs['act_before']:x} before, {regs['act_status']:x} after")
+    old = lc.coefficients(lc.RESET_TAPS, ZERO_SEED)
+    check("run/coefficients", np.array_equal(data["current"], old),
+          lc.first_difference(data["current"], old))
+    x0 = data["solution"][am.COLUMNS:]
+    nonzero = sum(1 for entry in x0 if entry[0] or entry[1])
+    check("run/x0_cleared", nonzero == 0, f"{nonzero} of {len(x0)} entries non-zero")
+
+
+# Verify captures of a receiver that gives DC alone
+
+VERIFY_CHAIN = 0
+VERIFY_SEED = 84
+# From the start to the middle of correlate, after the main capture
+VERIFY_DC_FROM = 40_000
+
+
+def verify_zero_script():
+    chain = VERIFY_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, VERIFY_SEED))
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    start = (script.cycle + 16384) & ~15
+    lc.align_to_beat(script, start, ("run", "aligned"))
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    script.plusargs = [f"+orx_burst_start={start + VERIFY_DC_FROM}",
+                       f"+orx_burst_cycles={LONG_WINDOW}"]
+    script.dc_from = start + VERIFY_DC_FROM
+    wait_step(script, "run", H.SBD_STEP_ALIGN, "at_align")
+    script.read(H.SBD_REG_BEAT_COUNT, label=("run", "align_beat"))
+    wait_step(script, "run", H.SBD_STEP_SOLVE, "at_solve")
+    script.read(H.SBD_REG_BEAT_COUNT, label=("run", "solve_beat"))
+    finish(script, "run")
+    lcon.settle_and_dump(script, "final", chain)
+    lcon.closing_state(script, "final", chain)
+    return script
+
+
+def check_verify_zero(script):
+    def analyse(groups, check, windows):
+        # The main capture must see the signal and both verify captures the DC alone
+        regs = groups["run"]["regs"]
+        check("run/dc_window", regs["align_beat"] < script.dc_from < regs["solve_beat"],
+              f"align at beat {regs['align_beat']}, solve at {regs['solve_beat']}, "
+              f"DC alone from {script.dc_from}")
+        check_final(check, "final", groups["final"], windows.get("final"), VERIFY_CHAIN,
+                    lc.coefficients(lc.RESET_TAPS, VERIFY_SEED))
+    return analyse
+
+
+# Feedback gain of about one LSB of G
+
+SMALL_CHAIN = 1
+SMALL_SEED = 87
+SMALL_PLUSARGS = ["+orx_gain_db=-95", f"+orx_dc_i={DC_ONLY[0]}", f"+orx_dc_q={DC_ONLY[1]}"]
+
+
+def small_gain_script():
+    chain = SMALL_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    script.write(H.SBD_REG_ALIGN_RATIO, FLAT_RATIO)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, SMALL_SEED))
+
+    # Stopped in align, so the buffers and the fit stay readable
+    tag = "align"
+    start_single(script, chain)
+    wait_step(script, tag, H.SBD_STEP_ALIGN, "at_align")
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=(tag, "idle"))
+    for name, addr in [("irq", H.SBD_REG_IRQ_STATUS)] + list(lc.ALIGN_REGS.items()):
+        script.read(addr, label=(tag, name))
+    lc.read_memory(script, chain, lc.MEM_Z, 3 * lc.CAPTURE_BEATS, tag)
+    lc.read_memory(script, chain, lc.MEM_Y, 3 * lc.CAPTURE_BEATS, tag)
+
+    # Then a whole iteration, which must end
+    tag = "whole"
+    start_single(script, chain)
+    finish(script, tag)
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "status"))
+    return script
+
+
+def check_small_gain(groups, check, windows):
+    group = groups["align"]
+    regs = group["regs"]
+    z, y = lc.z_samples(group["words"][lc.MEM_Z]), lc.y_samples(group["words"][lc.MEM_Y])
+    R = am.xcorr(*am.envelopes(z, y))
+    _, _, d_int, mu, fail = am.peak_and_fraction(R, FLAT_RATIO)
+    read = {name: lc.signed(regs[name], 32) for name in lc.ALIGN_REGS}
+    dut_int, dut_mu = read["align_delay"] & 0xFF, (read["align_delay"] >> 16) & 0xFFFF
+    check("align/model_align_pass", not fail, "")
+    bits = regs["irq"] & li.ENGINE
+    check("align/no_align_fail", not bits & H.SBD_IRQ_ALIGN_FAIL, li.names(bits))
+    check("align/align_delay", (dut_int, dut_mu) == (d_int, mu),
+          f"got {dut_int} {dut_mu}, want {d_int} {mu}")
+
+    h_read = np.array([read[f"farrow{k}"] for k in range(4)], np.int64)
+    G, d = am.gain_dc(z, am.farrow(y, dut_int, h_read))
+    G_read = complex(read["gain_i"], read["gain_q"]) / 2 ** 16
+    W_read = complex(read["recip_i"], read["recip_q"])
+    shift = read["recip_shift"]
+    print(f"  info G fit {G * 2 ** 16:.2f} LSB, read {G_read * 2 ** 16}, "
+          f"d fit {d:.2f}, read {complex(read['dc_i'], read['dc_q'])}, W {W_read}, S {shift}")
+    larger = max(abs(W_read.real), abs(W_read.imag))
+    error = abs(W_read * 2.0 ** -shift * G - 1) if G else float("inf")
+    check("align/recip", error < 2 ** -12 and 2 ** 15 <= larger < 2 ** 16,
+          f"W {W_read} S {shift}, relative error {error:.2e} against the fit")
+
+    whole = groups["whole"]["regs"]
+    check("whole/ended", whole["irq"] & li.ENGINE and whole["status"]
+          & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP) == 0,
+          f"{li.names(whole['irq'])}, SEQ_STATUS {whole['status']:08x}")
+
+
+# Discard reasons that coincide
+
+FIRST_CHAIN = 0
+FIRST_TRY_HOLDOFF = 16
+RAIL_END = 5000
+DROPOUT_AFTER_START = 1000
+DROPOUT_CYCLES = 64
+
+
+def first_reason_stimulus(chain):
+    beats, valid = loop.stimulus(chain)
+    if chain == FIRST_CHAIN:
+        beats = np.zeros_like(beats)
+    return beats, valid
+
+
+def first_reason_script():
+    script = loop.Script()
+    lr.configure(script)
+    script.write(H.SBD_REG_RETRY, FIRST_TRY_HOLDOFF << H.SBD_RETRY_HOLDOFF_SHIFT | 1)
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE
+                 | FIRST_CHAIN << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+
+    # Zero drive under a rail window: clipping and low power together
+    first = (script.cycle + 4096) & ~15
+    lc.align_to_beat(script, first, ("clip", "aligned"))
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    li.finish(script, "clip", FIRST_CHAIN)
+    script.read(H.SBD_REG_IRQ_STATUS, label=("clip", "irq"))
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+
+    # Zero drive with a dropout inside the capture: observation and low power
+    second = (script.cycle + 16384) & ~15
+    lc.align_to_beat(script, second, ("obs", "aligned"))
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    li.finish(script, "obs", FIRST_CHAIN)
+    script.read(H.SBD_REG_IRQ_STATUS, label=("obs", "irq"))
+    script.plusargs = ["+orx_rail_start=0", f"+orx_rail_cycles={first + RAIL_END}",
+                       f"+orx_dropout_start={second + DROPOUT_AFTER_START}",
+                       f"+orx_dropout_cycles={DROPOUT_CYCLES}"]
+    return script
+
+
+def check_first_reason(groups, check, windows):
+    for tag, reason in (("clip", "clip"), ("obs", "obs")):
+        regs = groups[tag]["regs"]
+        bits = regs["irq"] & li.ENGINE
+        check(f"{tag}/skipped", bits == H.SBD_IRQ_SKIPPED, li.names(bits))
+        li.check_discards(check, tag, regs, {reason: 1})
+        li.check_idle(check, tag, regs, 1 << FIRST_CHAIN)
+
+
+# Bypass set while the engine judges tables that are wrong
+
+BYPASS_CHAIN = 2
+BYPASS_SEED = 88
+BYPASS_CAPTURES = 32
+
+
+def bypass_coefficients():
+    """Good tables in use, and current coefficients with a strong compression."""
+    good = lc.coefficients(lc.RESET_TAPS, BYPASS_SEED)
+    wrong = good.copy()
+    wrong[2] = -12000
+    return good, wrong
+
+
+def check_model_worse(check, chain):
+    """The model must find the wrong tables worse than the margin allows on every capture."""
+    good, wrong = bypass_coefficients()
+    model = lv.LoopModel(chain, noise_dbfs=-300.0, seed=BYPASS_SEED)
+    rng = np.random.default_rng(BYPASS_SEED)
+    levels = {}
+    for name, coef in (("good", good), ("wrong", wrong)):
+        model.use(*model.tables(coef)[:2])
+        alignment = model.align(*model.capture(int(rng.integers(loop.PERIOD)), lc.CAPTURE_BEATS))
+        levels[name] = np.array([lv.verify_level(model, rng, alignment)
+                                 for _ in range(BYPASS_CAPTURES)])
+    margin = 1 + H.SBD_RST_VERIFY_MARGIN / 2 ** 16
+    ratio = levels["wrong"].min() / levels["good"].max()
+    check("model/wrong_worse", ratio > margin, f"lowest wrong over highest good {ratio:.2f}")
+
+
+def bypass_script():
+    chain = BYPASS_CHAIN
+    good, wrong = bypass_coefficients()
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, good)
+    lc.write_coefficients(script, chain, wrong)
+    script.write(H.SBD_REG_MU, 0)
+
+    # Judged in traffic first, then with bypass set from correlate on
+    for tag, bypass in (("judged", False), ("bypassed", True)):
+        start_single(script, chain)
+        if bypass:
+            wait_step(script, tag, H.SBD_STEP_CORRELATE, "at_correlate")
+            script.write(chain_reg(chain, "ACT_CTRL"), H.SBD_ACT_CTRL_BYPASS)
+        finish(script, tag)
+        script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+        lc.read_memory(script, chain, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
+        script.write(chain_reg(chain, "ACT_CTRL"), 0)
+        lcon.settle_and_dump(script, tag, chain)
+    return script
+
+
+def check_bypass(groups, check, windows):
+    good, wrong = bypass_coefficients()
+
+    check_model_worse(check, BYPASS_CHAIN)
+    for tag in ("judged", "bypassed"):
+        regs = groups[tag]["regs"]
+        bits = regs["irq"] & li.ENGINE
+        check(f"{tag}/rollback", bits == H.SBD_IRQ_ITER_DONE | H.SBD_IRQ_ROLLBACK, li.names(bits))
+        lcon.check_dac(check, tag, windows.get(tag), BYPASS_CHAIN, good, wrong)
+
+
+# Feedback step inside the verify capture before the commit
+
+STEP_CHAIN = 1
+# The verify capture before the commit starts about 10 cycles after its step
+# is entered (193,685 beats from the start), so this window of 200 cycles
+# lies on its beats 300 to 500, as a stopped run showed in the y buffer
+STEP_BURST_FROM = 194_000
+STEP_BURST_CYCLES = 200
+STEP_PLUSARGS = ["+orx_burst_db=-10", f"+orx_burst_cycles={STEP_BURST_CYCLES}"]
+
+
+def feedback_step_script():
+    chain = STEP_CHAIN
+    good, wrong = bypass_coefficients()
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, good)
+    lc.write_coefficients(script, chain, wrong)
+    script.write(H.SBD_REG_MU, 0)
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    start = (script.cycle + 16384) & ~15
+    lc.align_to_beat(script, start, ("run", "aligned"))
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    script.burst = (start + STEP_BURST_FROM, start + STEP_BURST_FROM + STEP_BURST_CYCLES)
+    script.plusargs = [f"+orx_burst_start={script.burst[0]}"]
+    for step, name in ((H.SBD_STEP_VERIFY_BEFORE, "verify_before"),
+                       (H.SBD_STEP_COMMIT, "commit")):
+        wait_step(script, "run", step, f"at_{name}")
+        script.read(H.SBD_REG_BEAT_COUNT, label=("run", f"{name}_beat"))
+    li.finish(script, "run", chain)
+    script.read(H.SBD_REG_IRQ_STATUS, label=("run", "irq"))
+    lcon.settle_and_dump(script, "final", chain)
+    return script
+
+
+def check_feedback_step(script):
+    def analyse(groups, check, windows):
+        regs = groups["run"]["regs"]
+        first, last = script.burst
+        check("run/burst_in_verify_before",
+              regs["verify_before_beat"] < first and last < regs["commit_beat"],
+              f"verify before from beat {regs['verify_before_beat']}, commit from "
+              f"{regs['commit_beat']}, burst {first} to {last}")
+        li.check_discards(check, "run", regs, {})
+        check_model_worse(check, STEP_CHAIN)
+        bits = regs["irq"] & li.ENGINE
+        check("run/rollback", bits == H.SBD_IRQ_ITER_DONE | H.SBD_IRQ_ROLLBACK, li.names(bits))
+        good, wrong = bypass_coefficients()
+        lcon.check_dac(check, "final", windows.get("final"), STEP_CHAIN, good, wrong)
+    return analyse
+
+
+# Stop while a software commit far ahead holds the capture back
+
+WAIT_CHAIN = 3
+WAIT_SEED = 89
+WAIT_POINT = 100_000
+
+
+def commit_wait_script():
+    chain = WAIT_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, WAIT_SEED))
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    start = (script.cycle + 16384) & ~15
+    lc.align_to_beat(script, start, ("run", "aligned"))
+    script.points = {"point": start + WAIT_POINT}
+    tag = "run"
+    script.write(chain_reg(chain, "COMMIT_BEAT"), start + WAIT_POINT)
+    script.write(chain_reg(chain, "COMMIT"), 0)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    script.at(script.cycle + 2 * H.SBD_RST_SETTLE)
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "waiting"))
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "stopping"))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, WAIT_POINT + lc.IDLE_TIMEOUT,
+                label=(tag, "idle"))
+    script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "idle_beat"))
+    for name, addr in (("irq", H.SBD_REG_IRQ_STATUS), ("status", H.SBD_REG_SEQ_STATUS),
+                       ("act_status", chain_reg(chain, "ACT_STATUS"))):
+        script.read(addr, label=(tag, name))
+    for name, addr in li.DISCARDS.items():
+        script.read(addr, label=(tag, name))
+    lc.read_memory(script, chain, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
+    return script
+
+
+def check_commit_wait(script):
+    def analyse(groups, check, windows):
+        group = groups["run"]
+        regs = group["regs"]
+        point = script.points["point"]
+        waiting = regs["waiting"]
+        check("run/waiting", waiting & H.SBD_SEQ_STATUS_BUSY
+              and waiting & STATUS_STEP in (H.SBD_STEP_SELECT, H.SBD_STEP_CAPTURE),
+              f"SEQ_STATUS {waiting:08x}")
+        check("run/stop_pending", regs["stopping"] & H.SBD_SEQ_STATUS_STOP,
+              f"SEQ_STATUS {regs['stopping']:08x}")
+        print(f"  info idle at beat {regs['idle_beat']}, point {point}")
+        # No capture while the commit was pending, so the stop can only land after the point
+        check("run/no_capture_while_pending", regs["idle_beat"] > point,
+              f"idle at beat {regs['idle_beat']}, point {point}")
+        check("run/idle", regs["status"] & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP
+                                            | H.SBD_SEQ_STATUS_STOP) == 0,
+              f"SEQ_STATUS {regs['status']:08x}")
+        bits = regs["irq"] & li.ENGINE
+        check("run/no_event", bits == 0, li.names(bits))
+        li.check_discards(check, "run", regs, {})
+        check("run/swapped", regs["act_status"] & (ACT_PENDING | ACT_LOADED) == ACT_LOADED,
+              f"ACT_STATUS {regs['act_status']:x}")
+        old = lc.coefficients(lc.RESET_TAPS, WAIT_SEED)
+        current = lc.coefficient_values(group["words"][lc.MEM_CURRENT])
+        check("run/coefficients", np.array_equal(current, old), lc.first_difference(current, old))
+    return analyse
+
+
+# Initialise while a software commit is pending
+
+INIT_PENDING_CHAIN = 1
+INIT_PENDING_SEEDS = (90, 91)
+INIT_PENDING_POINT = 50_000
+
+
+def init_pending_script():
+    chain = INIT_PENDING_CHAIN
+    old, new = (lc.coefficients(lc.RESET_TAPS, seed) for seed in INIT_PENDING_SEEDS)
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, old)
+    lc.write_coefficients(script, chain, new)
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    start = (script.cycle + 16384) & ~15
+    lc.align_to_beat(script, start, ("init", "aligned"))
+    script.points = {"point": start + INIT_PENDING_POINT}
+    script.write(chain_reg(chain, "COMMIT_BEAT"), start + INIT_PENDING_POINT)
+    script.write(chain_reg(chain, "COMMIT"), 0)
+    script.write(H.SBD_REG_SEQ_CTRL, chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_INIT)
+    script.read(H.SBD_REG_SEQ_STATUS, label=("init", "started"))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0,
+                INIT_PENDING_POINT + lc.IDLE_TIMEOUT, label=("init", "idle"))
+    script.read(H.SBD_REG_BEAT_COUNT, label=("init", "idle_beat"))
+    script.read(chain_reg(chain, "ACT_STATUS"), label=("init", "act_status"))
+    script.write(chain_reg(chain, "ACT_CTRL"), 0)
+    lcon.settle_and_dump(script, "first", chain)
+    script.write(chain_reg(chain, "COMMIT_BEAT"), 0)
+    script.write(chain_reg(chain, "COMMIT"), 0)
+    lcon.settle_and_dump(script, "second", chain)
+    script.read(H.SBD_REG_IRQ_STATUS, label=("second", "irq"))
+    return script
+
+
+def check_init_pending(script):
+    def analyse(groups, check, windows):
+        regs = groups["init"]["regs"]
+        started = regs["started"]
+        check("init/started", started & H.SBD_SEQ_STATUS_BUSY
+              and started & STATUS_STEP == H.SBD_STEP_INIT, f"SEQ_STATUS {started:08x}")
+        print(f"  info idle at beat {regs['idle_beat']}, software point {script.points['point']}")
+        act = regs["act_status"]
+        check("init/both_loaded", act & (ACT_LOADED | ACT_PENDING) == ACT_LOADED,
+              f"ACT_STATUS {act:x}")
+        engine = groups["second"]["regs"]["irq"] & li.ENGINE
+        check("second/no_engine_event", engine == 0, li.names(engine))
+        old, new = (lc.coefficients(lc.RESET_TAPS, seed) for seed in INIT_PENDING_SEEDS)
+        for tag in ("first", "second"):
+            lcon.check_dac(check, tag, windows.get(tag), INIT_PENDING_CHAIN, new, old)
+    return analyse
+
+
+# Gain limit of zero
+
+LIMIT_CHAIN = 0
+LIMIT_SEED = 92
+LIMIT_DUMP = 512
+
+
+def limit_zero_script():
+    chain = LIMIT_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, LIMIT_SEED))
+    script.write(chain_reg(chain, "GAIN_LIMIT"), 0)
+    start_single(script, chain)
+    wait_step(script, "run", H.SBD_STEP_VERIFY_AFTER, "at_verify_after")
+    script.dump(LIMIT_DUMP, 1 << chain, "zero")
+    script.read(H.SBD_REG_SEQ_STATUS, label=("run", "after_dump"))
+    finish(script, "run")
+    lcon.settle_and_dump(script, "final", chain)
+    lcon.closing_state(script, "final", chain)
+    return script
+
+
+def check_limit_zero(groups, check, windows):
+    after = groups["run"]["regs"]["after_dump"]
+    check_step(check, "run/dump_in_verify_after", after, H.SBD_STEP_VERIFY_AFTER)
+    window = windows.get("zero")
+    if window is None or not window["complete"]:
+        check("zero/dump", False, "dump window missing")
+    else:
+        valid, dac, _ = window["chains"][LIMIT_CHAIN]
+        check("zero/dac_zero", valid.all() and not dac.any(),
+              f"{int(np.any(dac != 0, axis=(1, 2)).sum())} of {len(dac)} beats non-zero")
+    final = groups["final"]
+    bits = final["regs"]["irq"] & li.ENGINE
+    check("final/rollback", bits == H.SBD_IRQ_ITER_DONE | H.SBD_IRQ_ROLLBACK, li.names(bits))
+    check_final(check, "final", final, windows.get("final"), LIMIT_CHAIN,
+                lc.coefficients(lc.RESET_TAPS, LIMIT_SEED))
+
+
+# Engine commit point set by COMMIT_LEAD
+
+LEAD_CHAIN = 3
+LEAD_SEED = 93
+LEADS = (256, 100)
+# The commit step is seen up to one poll after it begins
+POLL = 16
+LEAD_SLACK = 48
+
+
+def lead_script():
+    chain = LEAD_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, LEAD_SEED))
+    for lead in LEADS:
+        tag = f"lead{lead}"
+        script.write(H.SBD_REG_COMMIT_LEAD, lead)
+        start_single(script, chain)
+        wait_step(script, tag, H.SBD_STEP_COMMIT, "at_commit")
+        for index in range((lead + LEAD_SLACK) // 2 + POLL):
+            script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, f"act{index}"))
+        finish(script, tag)
+        script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+        script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    return script
+
+
+def check_lead(groups, check, windows):
+    delays = {}
+    for lead in LEADS:
+        tag = f"lead{lead}"
+        group = groups[tag]
+        seen = group["cycles"]["at_commit"]
+        reads = sorted((group["cycles"][name], value) for name, value in group["regs"].items()
+                       if name.startswith("act"))
+        flips = [cycle for (cycle, value), (_, before) in zip(reads[1:], reads)
+                 if (value ^ before) & H.SBD_ACT_STATUS_BANK]
+        bits = group["regs"]["irq"]
+        check(f"{tag}/iter_done", bits & H.SBD_IRQ_ITER_DONE, li.names(bits & li.ENGINE))
+        check(f"{tag}/not_late", not bits & H.SBD_IRQ_LATE_COMMIT(LEAD_CHAIN), f"{bits:08x}")
+        if not flips:
+            check(f"{tag}/swap_seen", False, f"no bank change within {reads[-1][0] - seen} cycles")
+            continue
+        delays[lead] = flips[0] - seen
+        check(f"{tag}/swap_time", lead - POLL <= delays[lead] <= lead + LEAD_SLACK,
+              f"bank changed {delays[lead]} cycles after the commit step was seen")
+    if len(delays) == len(LEADS):
+        step = delays[LEADS[0]] - delays[LEADS[1]]
+        want = LEADS[0] - LEADS[1]
+        check("lead/difference", abs(step - want) <= POLL,
+              f"{step} cycles between the two swaps, leads differ by {want}")
+
+
+# Continuous mode with an empty mask
+
+MASK_CHAIN = 2
+MASK_SEED = 85
+MASK_LOOK = 2048
+MASK_SELECT = 4 * H.SBD_RST_SETTLE
+
+
+def empty_mask_script():
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, MASK_CHAIN, lc.coefficients(lc.RESET_TAPS, MASK_SEED))
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    # A start in idle mode
+    script.write(H.SBD_REG_SEQ_CTRL, MASK_CHAIN << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    script.at(script.cycle + MASK_LOOK)
+    script.read(H.SBD_REG_SEQ_STATUS, label=("idle_mode", "later"))
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=("idle_mode", "idle"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=("idle_mode", "irq"))
+
+    tag = "run"
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "started"))
+    script.at(script.cycle + MASK_LOOK)
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "later"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq_later"))
+
+    # A mask written now applies from the next selection
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS
+                 | 1 << (H.SBD_SEQ_CTRL_MASK_SHIFT + MASK_CHAIN))
+    script.at(script.cycle + MASK_SELECT)
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "picked"))
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=(tag, "idle"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "status"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+    lc.read_memory(script, MASK_CHAIN, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
+    return script
+
+
+def check_empty_mask(groups, check, windows):
+    idle_mode = groups["idle_mode"]["regs"]
+    print(f"  info SEQ_STATUS {idle_mode['later']:08x} after a start in idle mode")
+    check("idle_mode/no_event", idle_mode["irq"] & li.ENGINE == 0, li.names(idle_mode["irq"]))
+    group = groups["run"]
+    regs = group["regs"]
+    busy = H.SBD_SEQ_STATUS_BUSY
+    print(f"  info SEQ_STATUS {regs['started']:08x} after the start, {regs['later']:08x} "
+          f"{MASK_LOOK} cycles on, {regs['picked']:08x} after the mask write")
+    check("run/nothing_raised", regs["irq_later"] & li.ENGINE == 0, li.names(regs["irq_later"]))
+    if regs["later"] & busy:
+        # Still waiting for a chain, so the new mask must give one
+        picked = regs["picked"]
+        chain = (picked & H.SBD_SEQ_STATUS_CHAIN_MASK) >> H.SBD_SEQ_STATUS_CHAIN_SHIFT
+        step = picked & STATUS_STEP
+        check("run/mask_applied", picked & busy and chain == MASK_CHAIN
+              and step in (H.SBD_STEP_SELECT, H.SBD_STEP_CAPTURE),
+              f"SEQ_STATUS {picked:08x}, want chain {MASK_CHAIN} in select or capture")
+    else:
+        check("run/stays_idle", regs["picked"] & (busy | STATUS_STEP) == 0,
+              f"SEQ_STATUS {regs['picked']:08x}")
+    check("run/idle", regs["status"] & (busy | STATUS_STEP | H.SBD_SEQ_STATUS_STOP) == 0,
+          f"SEQ_STATUS {regs['status']:08x}")
+    check("run/no_event", regs["irq"] & li.ENGINE == 0, li.names(regs["irq"]))
+    old = lc.coefficients(lc.RESET_TAPS, MASK_SEED)
+    current = lc.coefficient_values(group["words"][lc.MEM_CURRENT])
+    check("run/coefficients", np.array_equal(current, old), lc.first_difference(current, old))
+
+
+# Initialise on coefficients away from identity
+
+INIT_CHAIN = 3
+INIT_SEED = 86
+
+
+def init_script():
+    chain = INIT_CHAIN
+    coef = lcon.old_coefficients()
+    script = loop.Script()
+    lr.configure(script)
+    lc.write_coefficients(script, chain, coef)
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_SEQ_CTRL, chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_INIT)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=("init", "idle"))
+    script.read(chain_reg(chain, "ACT_STATUS"), label=("init", "act_status"))
+    script.read(chain_reg(chain, "ACT_CTRL"), label=("init", "act_ctrl"))
+    script.write(chain_reg(chain, "ACT_CTRL"), 0)
+    script.read(chain_reg(chain, "ACT_CTRL"), MAX32, 0)
+    lcon.settle_and_dump(script, "first", chain)
+
+    # The other bank, through a late commit
+    script.write(chain_reg(chain, "COMMIT_BEAT"), 0)
+    script.write(chain_reg(chain, "COMMIT"), 0)
+    lcon.settle_and_dump(script, "second", chain)
+    script.read(chain_reg(chain, "ACT_STATUS"), label=("second", "act_status"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=("second", "irq"))
+    return script
+
+
+def check_init(groups, check, windows):
+    regs = groups["init"]["regs"]
+    act = regs["act_status"]
+    check("init/both_loaded", act & (ACT_LOADED | ACT_PENDING) == ACT_LOADED,
+          f"ACT_STATUS {act:x}")
+    print(f"  info ACT_CTRL {regs['act_ctrl']:x} after initialise")
+    first = act & H.SBD_ACT_STATUS_BANK
+    second = groups["second"]["regs"]["act_status"] & H.SBD_ACT_STATUS_BANK
+    check("second/swapped", second != first, f"bank {first} then {second}")
+    engine = groups["second"]["regs"]["irq"] & li.ENGINE
+    check("second/no_engine_event", engine == 0, li.names(engine))
+    coef = lcon.old_coefficients()
+    for tag in ("first", "second"):
+        lcon.check_dac(check, tag, windows.get(tag), INIT_CHAIN, coef, lc.coefficients(
+            lc.RESET_TAPS, INIT_SEED))
+
+
+CASES = {
+    "guard_commit_steps": (steps_script, lambda script: check_steps, lc.QUIET_RECEIVER),
+    "guard_commit_pending": (pending_script, check_pending, lc.QUIET_RECEIVER),
+    "guard_zero_gain": (zero_gain_script, lambda script: check_zero_gain,
+                        lc.QUIET_RECEIVER + DC_PLUSARGS + ["+orx_burst_start=0",
+                                                           f"+orx_burst_cycles={LONG_WINDOW}"]),
+    "guard_verify_zero_gain": (verify_zero_script, check_verify_zero,
+                               lc.QUIET_RECEIVER + DC_PLUSARGS),
+    "guard_small_gain": (small_gain_script, lambda script: check_small_gain, SMALL_PLUSARGS),
+    "guard_first_reason": (first_reason_script, lambda script: check_first_reason,
+                           lc.QUIET_RECEIVER, first_reason_stimulus),
+    "guard_bypass_verify": (bypass_script, lambda script: check_bypass, lc.QUIET_RECEIVER),
+    "guard_feedback_step": (feedback_step_script, check_feedback_step,
+                            lc.QUIET_RECEIVER + STEP_PLUSARGS),
+    "guard_commit_wait": (commit_wait_script, check_commit_wait, lc.QUIET_RECEIVER),
+    "guard_init_pending": (init_pending_script, check_init_pending, lc.QUIET_RECEIVER),
+    "guard_gain_limit_zero": (limit_zero_script, lambda script: check_limit_zero,
+                              lc.QUIET_RECEIVER),
+    "guard_commit_lead": (lead_script, lambda script: check_lead, lc.QUIET_RECEIVER),
+    "guard_empty_mask": (empty_mask_script, lambda script: check_empty_mask, lc.QUIET_RECEIVER),
+    "guard_initialise": (init_script, lambda script: check_init, lc.QUIET_RECEIVER),
+}
+
+
+def run_case(binary, name):
+    make_script, make_checker, plusargs, *stimulus = CASES[name]
+    script = make_script()
+    checker = make_checker(script)
+    plusargs = plusargs + getattr(script, "plusargs", [])
+
+    def analyse(groups, check, folder):
+        checker(groups, check, dict(zip(script.dump_tags, loop.read_dumps(folder))))
+
+    return lc.run_script(binary, name, script, analyse, *stimulus, plusargs=plusargs)
+
+
+if __name__ == "__main__":
+    sys.exit(lc.main(__doc__, CASES, run_case))
