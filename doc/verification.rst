@@ -588,6 +588,12 @@ otherwise. The whole set takes about four minutes of simulation.
      - a zero drive under a rail window counts a clipping discard and not a
        low-power one, and a zero drive with an observation dropout counts an
        observation discard
+   * - ``guard_verify_power_edge``
+     - a tone at a quarter of the sample rate gives the verify capture
+       before the commit a constant ``|x|^2``. The capture is kept with
+       ``LOW_POWER`` at its rule value (776 beats, sum shifted right by 11)
+       and discarded one above it, which with one try ends in ``ROLLBACK``,
+       ``ITER_DONE`` and ``SKIPPED``
    * - ``guard_empty_mask``
      - a start in idle mode and a start in continuous mode with an empty
        mask raise nothing and leave the engine idle

@@ -432,6 +432,110 @@ def check_first_reason(groups, check, windows):
         li.check_idle(check, tag, regs, 1 << FIRST_CHAIN)
 
 
+# Low-power rule of the verify capture at its edge
+
+EDGE_CHAIN = 2
+EDGE_SEED = 94
+EDGE_LEVEL = 6554
+VERIFY_BEATS = 776
+VERIFY_SHIFT = 11
+# Measured from the start, the verify capture before the commit begins about
+# 193,700 cycles on and holds the input beats from 148 cycles before that
+EDGE_CAPTURE_AT = 193_700
+EDGE_MARGIN = 300
+
+
+def edge_segment(start):
+    """First and last input beat of the constant-power segment, as stimulus indices."""
+    first = start + EDGE_CAPTURE_AT - sm.DP_LAT - EDGE_MARGIN
+    return first, first + VERIFY_BEATS + 2 * EDGE_MARGIN
+
+
+def edge_stimulus(start):
+    """The drive signal with a tone at a quarter of the sample rate over the segment."""
+    def stimulus(chain):
+        beats, valid = loop.stimulus(chain)
+        if chain == EDGE_CHAIN:
+            first, last = edge_segment(start)
+            index = np.arange(first, last) % loop.PERIOD
+            tone = np.array([(1, 0), (0, 1), (-1, 0), (0, -1)]) * EDGE_LEVEL
+            phase = (3 * index[:, None] + np.arange(3)) % 4
+            beats = beats.copy()
+            beats[index] = tone[phase]
+        return beats, valid
+    return stimulus
+
+
+def edge_rule():
+    return (3 * VERIFY_BEATS * EDGE_LEVEL ** 2) >> VERIFY_SHIFT
+
+
+def power_edge_script():
+    chain = EDGE_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    script.write(H.SBD_REG_RETRY, H.SBD_RST_RETRY & H.SBD_RETRY_HOLDOFF_MASK | 1)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, EDGE_SEED))
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    start = (script.cycle + 16384) & ~15
+    script.stimulus = edge_stimulus(start)
+    script.edge_start = start
+
+    # At the rule value the capture is kept, and a stop in commit keeps it in the buffer
+    for tag, limit, runs in (("at", edge_rule(), 0), ("above", edge_rule() + 1, 4)):
+        script.write(H.SBD_REG_LOW_POWER, H.SBD_RST_LOW_POWER)
+        script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+        lc.align_to_beat(script, start + runs * loop.PERIOD, (tag, "aligned"))
+        script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+        wait_step(script, tag, H.SBD_STEP_GENERATE, "at_generate")
+        script.write(H.SBD_REG_LOW_POWER, limit)
+        wait_step(script, tag, H.SBD_STEP_VERIFY_BEFORE, "at_verify_before")
+        script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "verify_beat"))
+        if tag == "at":
+            wait_step(script, tag, H.SBD_STEP_COMMIT, "at_commit")
+            script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+            script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                        label=(tag, "idle"))
+            for name, addr in li.DISCARDS.items():
+                script.read(addr, label=(tag, name))
+                script.write(addr, 0)
+            lc.read_memory(script, chain, lc.MEM_Z, 3 * VERIFY_BEATS, tag)
+        else:
+            li.finish(script, tag, chain)
+            script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+    return script
+
+
+def check_power_edge(script):
+    def analyse(groups, check, windows):
+        start = script.edge_start
+        first, last = edge_segment(start)
+        beats, _ = script.stimulus(EDGE_CHAIN)
+        drive = loop.model_drive(beats)
+        power = (drive[..., 0] ** 2 + drive[..., 1] ** 2)
+        inner = np.arange(first + EDGE_MARGIN // 2, last - EDGE_MARGIN // 2) % loop.PERIOD
+        check("model/constant_power", np.all(power[inner] == EDGE_LEVEL ** 2),
+              f"{int(np.sum(power[inner] != EDGE_LEVEL ** 2))} samples off the level")
+
+        group = groups["at"]
+        x = lc.capture_beats(group["words"][lc.MEM_Z])
+        got = int(np.sum(x.astype(np.int64) ** 2)) >> VERIFY_SHIFT
+        check("at/capture_on_segment", got == edge_rule(),
+              f"capture gives {got}, rule value {edge_rule()}")
+        li.check_discards(check, "at", group["regs"], {})
+
+        regs = groups["above"]["regs"]
+        print(f"  info verify before seen {regs['verify_beat'] - start - 4 * loop.PERIOD} "
+              f"and {group['regs']['verify_beat'] - start} cycles after the starts")
+        want = H.SBD_IRQ_ITER_DONE | H.SBD_IRQ_ROLLBACK | H.SBD_IRQ_SKIPPED
+        bits = regs["irq"] & li.ENGINE
+        check("above/rolled_back", bits == want, f"got {li.names(bits)}, want {li.names(want)}")
+        li.check_discards(check, "above", regs, {"lowpwr": 1})
+        li.check_idle(check, "above", regs, 1 << EDGE_CHAIN)
+    return analyse
+
+
 # Bypass set while the engine judges tables that are wrong
 
 BYPASS_CHAIN = 2
@@ -909,6 +1013,7 @@ CASES = {
     "guard_gain_limit_zero": (limit_zero_script, lambda script: check_limit_zero,
                               lc.QUIET_RECEIVER),
     "guard_commit_lead": (lead_script, lambda script: check_lead, lc.QUIET_RECEIVER),
+    "guard_verify_power_edge": (power_edge_script, check_power_edge, lc.QUIET_RECEIVER),
     "guard_empty_mask": (empty_mask_script, lambda script: check_empty_mask, lc.QUIET_RECEIVER),
     "guard_initialise": (init_script, lambda script: check_init, lc.QUIET_RECEIVER),
 }
@@ -919,6 +1024,8 @@ def run_case(binary, name):
     script = make_script()
     checker = make_checker(script)
     plusargs = plusargs + getattr(script, "plusargs", [])
+    if hasattr(script, "stimulus"):
+        stimulus = [script.stimulus]
 
     def analyse(groups, check, folder):
         checker(groups, check, dict(zip(script.dump_tags, loop.read_dumps(folder))))

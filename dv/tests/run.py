@@ -275,7 +275,8 @@ SUITES = {
 # Each guard case is a suite of its own, so one can be listed as a known failure alone
 GUARD_CASES = ("commit_steps", "commit_pending", "commit_lead", "commit_wait", "init_pending",
                "initialise", "zero_gain", "small_gain", "verify_zero_gain", "gain_limit_zero",
-               "first_reason", "empty_mask", "bypass_verify", "feedback_step")
+               "first_reason", "verify_power_edge", "empty_mask", "bypass_verify",
+               "feedback_step")
 SUITES.update({f"loop_guard_{name}": [sys.executable, "dv/tests/loop_guard.py", "--only",
                                       f"guard_{name}"] for name in GUARD_CASES})
 
