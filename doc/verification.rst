@@ -537,7 +537,7 @@ judged them, and an engine step that never ends. Each case is its own
 ``run.py`` suite, named ``loop_`` and the case name. Expected values come
 from the adaptation description, the interface specification and the
 adaptation model, and the receiver noise is off unless a case says
-otherwise. The whole set takes about four minutes of simulation.
+otherwise. The whole set takes about five minutes of simulation.
 
 .. list-table::
    :header-rows: 1
@@ -573,7 +573,8 @@ otherwise. The whole set takes about four minutes of simulation.
        the delay search and fits a zero gain, so every accumulator column is
        empty and the iteration ends in ``PIVOT_FAIL``
    * - ``guard_small_gain``
-     - a receiver gain of -95 dB gives a fitted gain of about one LSB,
+     - a receiver gain of -95 dB, with the noise on, gives a fitted gain of
+       about one LSB,
        whose reciprocal ``W·2^-S`` must still be within 2^-12 of the fit,
        and a whole iteration at that gain must end
    * - ``guard_verify_zero_gain``
