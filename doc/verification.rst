@@ -574,9 +574,8 @@ otherwise. The whole set takes about five minutes of simulation.
        empty and the iteration ends in ``PIVOT_FAIL``
    * - ``guard_small_gain``
      - a receiver gain of -95 dB, with the noise on, gives a fitted gain of
-       about one LSB,
-       whose reciprocal ``W·2^-S`` must still be within 2^-12 of the fit,
-       and a whole iteration at that gain must end
+       about one LSB, whose reciprocal ``W·2^-S`` must still be within
+       2^-12 of the fit, and a whole iteration at that gain must end
    * - ``guard_verify_zero_gain``
      - with both verify captures seeing the receiver DC alone, the
        iteration ends with ``ITER_DONE`` and no failure bit, and the DAC
