@@ -414,12 +414,11 @@ plain access phase inside reset is a testbench error. Writes in reset are
 driven by the ``WRST`` command of the testbench in ``dir_apb_in_reset``, and a
 setup phase in the last reset cycle by ``edge_setup_in_reset`` below.
 
-On the present RTL ``dir_register_walk`` fails and is listed as a known
-failure. A ``PULSE_DATA`` write with partial strobes is refused but still
-steps the tap field of ``PULSE_ADDR``, which the interface specification
-forbids. The reference model stepped it as well, and now follows the
-specification, so the four top-level soak cases fail for the same reason and
-are listed too. Counter saturation at 2^32 - 1 and the wrap of the beat
+``dir_register_walk`` found that a ``PULSE_DATA`` write with partial strobes
+was refused but still stepped the tap field of ``PULSE_ADDR``, which the
+interface specification forbids. The reference model stepped it as well, so
+the soak cases had not seen it. Both are mended, and the walk and the four
+top-level soak cases pass. Counter saturation at 2^32 - 1 and the wrap of the beat
 counter take too many cycles for a top-level case and are not checked.
 
 We drew twelve random one-line faults in ``sbd_regs`` and ``sbd_regs_chain``

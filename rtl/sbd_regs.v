@@ -300,7 +300,8 @@ module sbd_regs (
 
   assign pulse_err = global_sel_reg[G_PULSE_DATA] & pulse_locked[pulse_chain_reg];
 
-  // Every PULSE_DATA access steps the tap, including refused writes.
+  // Every PULSE_DATA access steps the tap, refused writes included, except a
+  // write with partial strobes, which changes nothing.
   always @(posedge clk) begin
     if (!rst_n) begin
       pulse_tap_reg   <= {TAP_ADDR_W{1'b0}};
@@ -309,7 +310,7 @@ module sbd_regs (
       if (global_wr[G_PULSE_ADDR]) begin
         pulse_tap_reg   <= wdata_reg[`SBD_PULSE_ADDR_TAP_LSB+:TAP_ADDR_W];
         pulse_chain_reg <= wdata_reg[`SBD_PULSE_ADDR_CHAIN_LSB+:CHAIN_SEL_W];
-      end else if (access & global_sel_reg[G_PULSE_DATA]) begin
+      end else if (access & global_sel_reg[G_PULSE_DATA] & ~(write_reg & ~strobe_ok_reg)) begin
         pulse_tap_reg <= pulse_tap_reg + 1'b1;
       end
     end
