@@ -97,12 +97,17 @@ PNR_UNIT.pass_mul        = sbd_solver_pass_mul
 PNR_UNIT.pass_sum        = sbd_solver_pass_sum
 PNR_UNIT.refine_ctrl     = sbd_solver_refine_ctrl
 PNR_UNIT.solver_cache    = sbd_solver_cache
+PNR_UNIT.capture_ctrl    = sbd_capture_ctrl
+PNR_UNIT.capture_rules   = sbd_capture_rules
+PNR_UNIT.engine_select   = sbd_engine_select
+PNR_UNIT.solver_route    = sbd_solver_route
 PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_readback \
           solver_load rsqrt solver_vec regs corr_sums corr_tree corr_schedule stream divider \
           sqrt_rom align_taps reader corr_basis solver_update cfr_gen coef_store act_lane \
           tablegen_terms tablegen_norm tablegen_clamp cfr_peak cfr_alpha cfr_pulse cfr_subtract \
           align_ctrl align_sums align_gain align_result xcorr ram_sp \
-          corr_operands corr_rotate pass_core pass_scale pass_mul pass_sum refine_ctrl solver_cache
+          corr_operands corr_rotate pass_core pass_scale pass_mul pass_sum refine_ctrl solver_cache \
+          capture_ctrl capture_rules engine_select solver_route
 # Units with many ports per cell need a larger die to fit their pins
 PNR_UTIL.engine_regs     = 30
 PNR_UTIL.corr_readback   = 12

@@ -409,21 +409,26 @@ the next chain selection.
 Units
 -----
 
-``sbd_engine`` sits beside the chains in ``sbd_dpd``. It picks the streams
-and settings of the chain in work and delays the actuator input ``x`` by the
-actuator latency, so that ``x`` meets the ``z`` beat of the same input beat
-at the capture. Its modules are listed below, indented under the module that
-instantiates them.
+``sbd_engine`` sits beside the chains in ``sbd_dpd``. Its select unit picks
+the streams and settings of the chain in work and delays the actuator input
+``x`` by the actuator latency, so that ``x`` meets the ``z`` beat of the same
+input beat at the capture. The engine, the capture unit and the solver
+contain only instances and wires, so all of their logic is in the layout
+units of their leaves. The modules are listed below, indented under the
+module that instantiates them.
 
 .. code-block:: text
 
-   sbd_engine                     chain select, x delay
+   sbd_engine                     adaptation engine
+     sbd_engine_select            chain select, x delay, correlator requests
      sbd_engine_regs              engine registers and chain gain limits
      sbd_sequencer                step machine
        sbd_sequencer_record       verify sums, cycle count, skips, swap point
          sbd_verify_compare       exact rollback test
      sbd_coef_store               current and previous coefficients
-     sbd_capture                  capture, discard rules, buffer readback
+     sbd_capture                  capture, alignment, aligned reads
+       sbd_capture_ctrl           beat counters, read mode, buffer ports, readback
+       sbd_capture_rules          write pipeline, power sum, discard rules
        sbd_ram_sp                 z buffer, y buffer (x2)
        sbd_stream                 sample stream of one buffer (x2)
        sbd_align                  alignment
@@ -464,6 +469,7 @@ instantiates them.
            sbd_solver_pass_scale  operand scaling
            sbd_solver_pass_mul    the four products
            sbd_solver_pass_sum    increments, sums, inner product term
+       sbd_solver_route           shared ports, MAC result decode, pivot rounding
      sbd_tablegen                 table generator
        sbd_tablegen_terms         run control and order terms
          sbd_sqrt_rom             amplitude ROM

@@ -26,6 +26,8 @@ rtl/sbd_align.v
 rtl/sbd_farrow.v
 rtl/sbd_reader.v
 rtl/sbd_stream.v
+rtl/sbd_capture_rules.v
+rtl/sbd_capture_ctrl.v
 rtl/sbd_capture.v
 rtl/sbd_isqrt.v
 rtl/sbd_corr_basis.v
@@ -57,6 +59,7 @@ rtl/sbd_solver_pass_core.v
 rtl/sbd_solver_pass.v
 rtl/sbd_solver_refine_ctrl.v
 rtl/sbd_solver_refine.v
+rtl/sbd_solver_route.v
 rtl/sbd_solver.v
 rtl/sbd_sqrt_rom.v
 rtl/sbd_tablegen_terms.v
@@ -68,5 +71,6 @@ rtl/sbd_verify_compare.v
 rtl/sbd_sequencer_record.v
 rtl/sbd_sequencer.v
 rtl/sbd_engine_regs.v
+rtl/sbd_engine_select.v
 rtl/sbd_engine.v
 rtl/sbd_dpd.v

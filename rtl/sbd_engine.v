@@ -3,9 +3,7 @@
 
 // Adaptation engine: the capture, correlation, solver and table generator
 // units with the sequencer, the coefficient store and the engine registers.
-// We pick the streams and settings of the chain in work here. The actuator
-// input x is delayed by the actuator latency so that it meets the z beat of
-// the same input beat at the capture.
+// The streams and settings of the chain in work come from sbd_engine_select.
 module sbd_engine (
     input wire clk,
     input wire rst_n,
@@ -52,7 +50,6 @@ module sbd_engine (
   localparam VEC_W = `SBD_COEF_VEC_W;
   localparam ACC_ADDR_W = `SBD_ACC_ADDR_W;
   localparam ACC_DATA_W = `SBD_ACC_DATA_W;
-  localparam X_DELAY = `SBD_ACT_LAT;
 
   // Sequencer
   wire [`SBD_SEQ_MODE_W-1:0] mode;
@@ -188,24 +185,63 @@ module sbd_engine (
     align_fail_event, pivot_fail_event, skipped_event, rollback_event, iter_done_event
   };
 
-  // Streams of the chain in work
-  wire [BEAT_W-1:0] z_beat = dac_data[chain*BEAT_W+:BEAT_W];
-  wire z_valid = dac_valid[chain];
+  // Streams and settings of the chain in work
+  wire [BEAT_W-1:0] tx_beat;
+  wire tx_valid;
+  wire [TAPS_W-1:0] taps;
+  wire [SHIFT_W-1:0] shift;
+  wire [LIMIT_W-1:0] limit;
+  wire [VEC_W-1:0] gen_coef;
+  wire gen_wr_en;
+  wire corr_start;
+  wire [1:0] corr_op;
+  wire acc_rd_en;
+  wire [ACC_ADDR_W-1:0] acc_rd_addr;
+  wire solver_corr_start;
+  wire [1:0] solver_corr_op;
+  wire solver_acc_rd_en;
+  wire [ACC_ADDR_W-1:0] solver_acc_rd_addr;
+  wire regs_acc_rd_en;
+  wire [ACC_ADDR_W-1:0] regs_acc_rd_addr;
+  wire [VEC_W-1:0] coef;
+  wire [VEC_W-1:0] coef_pending;
 
-  reg [BEAT_W-1:0] x_pipe_reg[0:X_DELAY-1];
-  integer stage;
-
-  always @(posedge clk) begin
-    x_pipe_reg[0] <= act_in_data[chain*BEAT_W+:BEAT_W];
-    for (stage = 1; stage < X_DELAY; stage = stage + 1) begin
-      x_pipe_reg[stage] <= x_pipe_reg[stage-1];
-    end
-  end
-
-  wire [BEAT_W-1:0] tx_beat = cap_verify ? x_pipe_reg[X_DELAY-1] : z_beat;
-  wire [TAPS_W-1:0] taps = act_taps[chain*TAPS_W+:TAPS_W];
-  wire [SHIFT_W-1:0] shift = act_shift[chain*SHIFT_W+:SHIFT_W];
-  wire [LIMIT_W-1:0] limit = gain_limit[chain*LIMIT_W+:LIMIT_W];
+  sbd_engine_select u_select (
+      .clk               (clk),
+      .chain             (chain),
+      .dac_data          (dac_data),
+      .dac_valid         (dac_valid),
+      .act_in_data       (act_in_data),
+      .act_taps          (act_taps),
+      .act_shift         (act_shift),
+      .gain_limit        (gain_limit),
+      .cap_verify        (cap_verify),
+      .gen_current       (gen_current),
+      .coef              (coef),
+      .coef_pending      (coef_pending),
+      .gen_wr_en         (gen_wr_en),
+      .seq_corr_start    (seq_corr_start),
+      .seq_corr_op       (seq_corr_op),
+      .seq_acc_rd_en     (seq_acc_rd_en),
+      .seq_acc_rd_addr   (seq_acc_rd_addr),
+      .solver_corr_start (solver_corr_start),
+      .solver_corr_op    (solver_corr_op),
+      .solver_acc_rd_en  (solver_acc_rd_en),
+      .solver_acc_rd_addr(solver_acc_rd_addr),
+      .regs_acc_rd_en    (regs_acc_rd_en),
+      .regs_acc_rd_addr  (regs_acc_rd_addr),
+      .tx_beat           (tx_beat),
+      .tx_valid          (tx_valid),
+      .taps              (taps),
+      .shift             (shift),
+      .limit             (limit),
+      .gen_coef          (gen_coef),
+      .tbl_wr_en         (tbl_wr_en),
+      .corr_start        (corr_start),
+      .corr_op           (corr_op),
+      .acc_rd_en         (acc_rd_en),
+      .acc_rd_addr       (acc_rd_addr)
+  );
 
   // Capture and alignment
   wire [7:0] delay_int;
@@ -232,7 +268,7 @@ module sbd_engine (
       .start       (cap_start),
       .beats       (cap_beats),
       .s_tx_data   (tx_beat),
-      .s_tx_valid  (z_valid),
+      .s_tx_valid  (tx_valid),
       .s_obs_data  (s_obs_data),
       .s_obs_valid (s_obs_valid),
       .clip_max    (clip_max),
@@ -268,8 +304,6 @@ module sbd_engine (
   );
 
   // Coefficients
-  wire [VEC_W-1:0] coef;
-  wire [VEC_W-1:0] coef_pending;
   wire coef_wr_en;
   wire [CHAIN_W-1:0] coef_chain;
   wire [$clog2(`SBD_COEFS)-1:0] coef_index;
@@ -296,26 +330,16 @@ module sbd_engine (
   );
 
   // Correlation engine, shared by the sequencer, the solver and register reads
-  wire solver_corr_start;
-  wire [1:0] solver_corr_op;
-  wire solver_acc_rd_en;
-  wire [ACC_ADDR_W-1:0] solver_acc_rd_addr;
-  wire regs_acc_rd_en;
-  wire [ACC_ADDR_W-1:0] regs_acc_rd_addr;
   wire [4:0] vec_addr;
   wire [69:0] vec_data;
   wire [5:0] vec_frac;
   wire corr_busy;
 
-  wire acc_rd_en = solver_acc_rd_en | seq_acc_rd_en | regs_acc_rd_en;
-  wire [ACC_ADDR_W-1:0] acc_rd_addr = solver_acc_rd_en ? solver_acc_rd_addr :
-      seq_acc_rd_en ? seq_acc_rd_addr : regs_acc_rd_addr;
-
   sbd_correlator u_correlator (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (seq_corr_start | solver_corr_start),
-      .op          (solver_corr_start ? solver_corr_op : seq_corr_op),
+      .start       (corr_start),
+      .op          (corr_op),
       .taps        (taps),
       .coef        (coef),
       .lane_rot    (lane_rot),
@@ -369,14 +393,13 @@ module sbd_engine (
 
   // Table generator, writing the shadow bank of the chain in work
   wire gen_busy;
-  wire gen_wr_en;
   wire [9:0] clamp_count;
 
   sbd_tablegen u_tablegen (
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (gen_start),
-      .coef        (gen_current ? coef : coef_pending),
+      .coef        (gen_coef),
       .taps        (taps),
       .shift       (shift),
       .gain_limit  (limit),
@@ -389,10 +412,8 @@ module sbd_engine (
       .clamp_count (clamp_count)
   );
 
-  assign tbl_wr_en = gen_wr_en ? {{(CH - 1) {1'b0}}, 1'b1} << chain : {CH{1'b0}};
-
   // Unit status that the sequencer does not need
-  wire unused_status = &{1'b0, capture_busy, corr_busy, solver_busy, gen_busy, clamp_count};
+  wire [13:0] unused_status = {capture_busy, corr_busy, solver_busy, gen_busy, clamp_count};
 
   // Registers
   sbd_engine_regs u_regs (

@@ -46,15 +46,8 @@ module sbd_solver (
   localparam integer RSQRT_IN_W = 34;
   localparam integer RSQRT_FRAC = 22;
   localparam integer RECIP_W = 17;
-  localparam integer RECIP_DROP = RSQRT_FRAC + 2 - RECIP_W;
   localparam integer RSQRT_EXP_W = 5;
   localparam integer TAG_W = 17;
-
-  // Result kinds
-  localparam [2:0] K_PIVOT = 3'd0;
-  localparam [2:0] K_VEC = 3'd4;
-  localparam [2:0] K_MU_HIGH = 3'd5;
-  localparam [2:0] K_MU_LOW = 3'd6;
 
   // Step control
   wire load_start;
@@ -83,6 +76,7 @@ module sbd_solver (
   wire pivot_bad;
   wire vec_write;
   wire rsqrt_valid;
+  wire pivot_rsqrt_valid;
   wire [RECIP_W-1:0] recip_new;
   wire [RSQRT_EXP_W-1:0] rsqrt_exp;
   wire [EXP_W-1:0] row_exp;
@@ -146,7 +140,7 @@ module sbd_solver (
       .pivot_valid   (pivot_valid),
       .pivot_bad     (pivot_bad),
       .vec_write     (vec_write),
-      .rsqrt_valid   (rsqrt_valid && !rsqrt_user),
+      .rsqrt_valid   (pivot_rsqrt_valid),
       .recip_new     (recip_new),
       .rsqrt_exp     (rsqrt_exp),
       .row_exp       (row_exp),
@@ -174,10 +168,6 @@ module sbd_solver (
   wire refine_acc_rd_en;
   wire [8:0] refine_acc_rd_addr;
 
-  // Accumulator reads, never both at once
-  assign acc_rd_en   = load_acc_rd_en || refine_acc_rd_en;
-  assign acc_rd_addr = refine_active ? refine_acc_rd_addr : load_acc_rd_addr;
-
   sbd_solver_load u_load (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -203,7 +193,9 @@ module sbd_solver (
   wire [ADDR_W-1:0] factor_wr_addr;
   wire [2*OP_W-1:0] factor_wr_data;
   wire [2*OP_W-1:0] ram_rd_data;
-  wire ram_wr_en = load_ram_wr_en || factor_wr_en;
+  wire ram_wr_en;
+  wire [ADDR_W-1:0] ram_wr_addr;
+  wire [2*OP_W-1:0] ram_wr_data;
 
   sbd_ram_1r1w #(
       .DEPTH (ENTRIES),
@@ -212,8 +204,8 @@ module sbd_solver (
   ) u_matrix (
       .clk    (clk),
       .wr_en  (ram_wr_en),
-      .wr_addr(load_ram_wr_en ? load_ram_wr_addr : factor_wr_addr),
-      .wr_data(load_ram_wr_en ? load_ram_wr_data : factor_wr_data),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
       .rd_en  (ram_rd_en),
       .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)
@@ -244,6 +236,11 @@ module sbd_solver (
   wire [4:0] refine_vec_wr_index;
   wire [2*VEC_W-1:0] refine_vec_wr_mant;
   wire [EXP_W-1:0] refine_vec_wr_exp;
+  wire vec_wr_en;
+  wire [4:0] vec_wr_index;
+  wire [2*VEC_W-1:0] vec_wr_mant;
+  wire [EXP_W-1:0] vec_wr_exp;
+  wire sub_capture;
 
   sbd_solver_vec #(
       .N          (N),
@@ -254,17 +251,17 @@ module sbd_solver (
       .RSQRT_EXP_W(RSQRT_EXP_W)
   ) u_vec (
       .clk            (clk),
-      .load_wr_en     (load_vec_wr_en || refine_vec_wr_en),
-      .load_wr_index  (refine_vec_wr_en ? refine_vec_wr_index : load_vec_wr_index),
-      .load_wr_mant   (refine_vec_wr_en ? refine_vec_wr_mant : load_vec_wr_mant),
-      .load_wr_exp    (refine_vec_wr_en ? refine_vec_wr_exp : load_vec_wr_exp),
+      .load_wr_en     (vec_wr_en),
+      .load_wr_index  (vec_wr_index),
+      .load_wr_mant   (vec_wr_mant),
+      .load_wr_exp    (vec_wr_exp),
       .result_wr_en   (vec_write),
       .result_wr_index(out_index),
       .mac_out_i      (mac_out_i),
       .mac_out_q      (mac_out_q),
       .block          (block),
       .recip_shift    (recip_shift),
-      .sub_capture    (sub_wait && mac_out_valid),
+      .sub_capture    (sub_capture),
       .sub_norm       (sub_norm),
       .result_exp     (result_exp),
       .result_zero    (result_zero),
@@ -375,20 +372,80 @@ module sbd_solver (
       .busy     (mac_busy)
   );
 
-  assign pipe_busy = op_valid || mac_busy;
-
-  wire [2:0] out_kind = mac_out_tag[TAG_W-1-:3];
-
-  assign pivot_valid = mac_out_valid && out_kind == K_PIVOT;
-  assign pivot_bad   = mac_out_i[ACC_W-1] || mac_out_i == {ACC_W{1'b0}};
-  assign vec_write   = mac_out_valid && out_kind == K_VEC;
-
-  // Reciprocal square root of the pivots, shared with the refinement
+  // Port sharing and result decode
+  wire high_valid;
+  wire low_valid;
+  wire refine_rsqrt_done;
+  wire rsqrt_in_valid;
+  wire [RSQRT_IN_W-1:0] rsqrt_in_data;
   wire [RSQRT_FRAC+1:0] rsqrt_mant;
   wire refine_rsqrt_valid;
   wire [RSQRT_IN_W-1:0] refine_rsqrt_data;
-  wire [ACC_W-RSQRT_IN_W-1:0] pivot_high_unused = mac_out_i[ACC_W-1:RSQRT_IN_W];
 
+  sbd_solver_route #(
+      .OP_W      (OP_W),
+      .ACC_W     (ACC_W),
+      .VEC_W     (VEC_W),
+      .EXP_W     (EXP_W),
+      .ADDR_W    (ADDR_W),
+      .RSQRT_IN_W(RSQRT_IN_W),
+      .RSQRT_FRAC(RSQRT_FRAC),
+      .RECIP_W   (RECIP_W)
+  ) u_route (
+      .refine_active      (refine_active),
+      .load_acc_rd_en     (load_acc_rd_en),
+      .load_acc_rd_addr   (load_acc_rd_addr),
+      .refine_acc_rd_en   (refine_acc_rd_en),
+      .refine_acc_rd_addr (refine_acc_rd_addr),
+      .acc_rd_en          (acc_rd_en),
+      .acc_rd_addr        (acc_rd_addr),
+      .load_ram_wr_en     (load_ram_wr_en),
+      .load_ram_wr_addr   (load_ram_wr_addr),
+      .load_ram_wr_data   (load_ram_wr_data),
+      .factor_wr_en       (factor_wr_en),
+      .factor_wr_addr     (factor_wr_addr),
+      .factor_wr_data     (factor_wr_data),
+      .ram_wr_en          (ram_wr_en),
+      .ram_wr_addr        (ram_wr_addr),
+      .ram_wr_data        (ram_wr_data),
+      .load_vec_wr_en     (load_vec_wr_en),
+      .load_vec_wr_index  (load_vec_wr_index),
+      .load_vec_wr_mant   (load_vec_wr_mant),
+      .load_vec_wr_exp    (load_vec_wr_exp),
+      .refine_vec_wr_en   (refine_vec_wr_en),
+      .refine_vec_wr_index(refine_vec_wr_index),
+      .refine_vec_wr_mant (refine_vec_wr_mant),
+      .refine_vec_wr_exp  (refine_vec_wr_exp),
+      .vec_wr_en          (vec_wr_en),
+      .vec_wr_index       (vec_wr_index),
+      .vec_wr_mant        (vec_wr_mant),
+      .vec_wr_exp         (vec_wr_exp),
+      .op_valid           (op_valid),
+      .mac_busy           (mac_busy),
+      .mac_out_valid      (mac_out_valid),
+      .mac_out_i          (mac_out_i),
+      .out_kind           (mac_out_tag[TAG_W-1-:3]),
+      .sub_wait           (sub_wait),
+      .pipe_busy          (pipe_busy),
+      .pivot_valid        (pivot_valid),
+      .pivot_bad          (pivot_bad),
+      .vec_write          (vec_write),
+      .high_valid         (high_valid),
+      .low_valid          (low_valid),
+      .sub_capture        (sub_capture),
+      .refine_rsqrt_valid (refine_rsqrt_valid),
+      .refine_rsqrt_data  (refine_rsqrt_data),
+      .rsqrt_in_valid     (rsqrt_in_valid),
+      .rsqrt_in_data      (rsqrt_in_data),
+      .rsqrt_valid        (rsqrt_valid),
+      .rsqrt_user         (rsqrt_user),
+      .rsqrt_mant         (rsqrt_mant),
+      .pivot_rsqrt_valid  (pivot_rsqrt_valid),
+      .refine_rsqrt_done  (refine_rsqrt_done),
+      .recip_new          (recip_new)
+  );
+
+  // Reciprocal square root of the pivots, shared with the refinement
   sbd_rsqrt #(
       .IN_W  (RSQRT_IN_W),
       .FRAC_W(RSQRT_FRAC),
@@ -397,21 +454,14 @@ module sbd_solver (
   ) u_rsqrt (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid((pivot_valid && !pivot_bad) || refine_rsqrt_valid),
-      .s_data (refine_rsqrt_valid ? refine_rsqrt_data : mac_out_i[RSQRT_IN_W-1:0]),
+      .s_valid(rsqrt_in_valid),
+      .s_data (rsqrt_in_data),
       .s_user (refine_rsqrt_valid),
       .m_valid(rsqrt_valid),
       .m_data (rsqrt_mant),
       .m_exp  (rsqrt_exp),
       .m_user (rsqrt_user)
   );
-
-  // The seed unit returns a Q2.22 mantissa a few LSB below the true value, so
-  // rounding it to 17 bits leaves an error of half an LSB and no bias.
-  wire [RSQRT_FRAC+1:0] recip_round = rsqrt_mant + (1 << (RECIP_DROP - 1));
-  wire [RECIP_DROP-1:0] recip_round_unused = recip_round[RECIP_DROP-1:0];
-
-  assign recip_new = recip_round[RSQRT_FRAC+1:RECIP_DROP];
 
   // Damped update and readback
   wire frac_capture;
@@ -433,8 +483,8 @@ module sbd_solver (
       .coef        (coef),
       .coef_pending(coef_pending),
       .busy        (update_busy),
-      .high_valid  (mac_out_valid && out_kind == K_MU_HIGH),
-      .low_valid   (mac_out_valid && out_kind == K_MU_LOW),
+      .high_valid  (high_valid),
+      .low_valid   (low_valid),
       .out_index   (out_index),
       .mac_out_i   (mac_out_i),
       .mac_out_q   (mac_out_q),
@@ -490,7 +540,7 @@ module sbd_solver (
       .vec_wr_exp   (refine_vec_wr_exp),
       .rsqrt_valid  (refine_rsqrt_valid),
       .rsqrt_data   (refine_rsqrt_data),
-      .rsqrt_done   (rsqrt_valid && rsqrt_user),
+      .rsqrt_done   (refine_rsqrt_done),
       .rsqrt_mant   (rsqrt_mant),
       .rsqrt_exp    (rsqrt_exp)
   );

@@ -139,6 +139,10 @@ GATES_CASE.pass_sum      = loop_cases:adapt_solution
 GATES_CASE.refine_ctrl   = loop_cases:adapt_solution
 GATES_CASE.solver_cache  = loop_cases:adapt_solution
 GATES_CASE.corr_rotate   = loop_cases:adapt_tap_sets
+GATES_CASE.capture_ctrl  = loop_cases:adapt_tap_sets
+GATES_CASE.capture_rules = loop_cases:adapt_tap_sets
+GATES_CASE.engine_select = loop_control:control_verify_discard
+GATES_CASE.solver_route  = loop_cases:adapt_solution
 
 # Units laid out at a reduced size match no instance of the block, so their
 # netlists cannot stand in for RTL. gates-layouts names them as not run.

@@ -22,7 +22,7 @@ TOL = 2.0 ** -12
 RATIO = 24
 
 RTL = ["sbd_ram_sp.v", "sbd_divider.v", "sbd_stream.v", "sbd_farrow.v", "sbd_reader.v",
-       "sbd_xcorr.v", "sbd_align.v", "sbd_capture.v"]
+       "sbd_xcorr.v", "sbd_align.v", "sbd_capture_rules.v", "sbd_capture_ctrl.v", "sbd_capture.v"]
 
 results = {"passed": 0, "failed": 0}
 

@@ -20,7 +20,8 @@ from run import verilator_build  # noqa: E402
 RTL = ["sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_ram_1r1w.v", "sbd_solver_shift.v",
        "sbd_solver_len.v", "sbd_solver_norm.v", "sbd_solver_exp_min.v", "sbd_solver_mac.v",
        "sbd_solver_cache.v", "sbd_solver_load.v", "sbd_solver_ctrl.v", "sbd_solver_vec.v",
-       "sbd_solver_update.v", "sbd_solver_pass.v", "sbd_solver_refine.v", "sbd_solver.v"]
+       "sbd_solver_update.v", "sbd_solver_pass.v", "sbd_solver_refine.v", "sbd_solver_route.v",
+       "sbd_solver.v"]
 N = 24
 ENTRIES = N * (N + 1) // 2
 FIELD = 96
