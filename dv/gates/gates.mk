@@ -149,6 +149,10 @@ GATES_CASE.act_output    = dir_bypass_switch
 GATES_CASE.top_glue      = dir_reset_traffic
 GATES_CASE.corr_control  = loop_cases:adapt_tap_sets
 GATES_CASE.corr_z_term   = loop_cases:adapt_tap_sets
+GATES_CASE.capture_ctrl  = loop_cases:adapt_tap_sets
+GATES_CASE.capture_rules = loop_cases:adapt_tap_sets
+GATES_CASE.engine_select = loop_control:control_verify_discard
+GATES_CASE.solver_route  = loop_cases:adapt_solution
 
 # Units laid out at a reduced size match no instance of the block, so their
 # netlists cannot stand in for RTL. gates-layouts names them as not run.
