@@ -166,6 +166,22 @@ with the shared divider and are checked against a float64 fit of the same
 samples (relative error below 2^-12, and for ``d`` at most one count where
 that is larger).
 
+The alignment fails when the held ``G`` has ``|G| < 1/8`` (``|G|^2`` below
+2^26 in Q2.16 units), which includes a fit of zero. Below this bound the 16
+fractional bits of ``G`` cannot give ``1/G`` to 2^-12, and an iteration on a
+wrongly scaled ``ỹ`` would change the gain of the chain rather than its
+distortion. A receiver that gives no signal, or one more than about 18 dB
+below the actuator output, therefore raises ``ALIGN_FAIL`` just as a failed
+delay search does. For every gain that passes, ``S`` lies in 12 to 17.
+For example, ``|G| = 1/8`` gives ``S = 12`` and a gain close to 2 in both
+parts gives ``S = 17``.
+
+``ALIGN_DELAY`` and the Farrow coefficients are updated when the delay
+search passes, and ``G``, ``d``, ``W`` and ``S`` together when the gain
+check passes as well. After a failed gain check the block therefore reads
+back the new delay with the fit of the last alignment that passed, or zero
+when none has.
+
 Aligned reader
 ~~~~~~~~~~~~~~
 
@@ -293,7 +309,8 @@ delay and fraction of the main capture, fit gain and DC, and form
 from the capture before the commit and ``E_new, X_new`` after it, the unit
 rolls back when ``E_new·X_old > E_old·X_new·(1 + VERIFY_MARGIN / 2^16)``:
 it swaps back at a new point and restores the previous coefficients. A
-verify capture that is still discarded after its last try rolls back too.
+verify capture that is still discarded after its last try rolls back too,
+and so does one whose gain fails the check of the gain and DC fit.
 
 Verify margin
 ~~~~~~~~~~~~~

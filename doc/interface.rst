@@ -600,7 +600,7 @@ each.
      - The solver met a pivot that is not positive and aborted the iteration
    * - 20
      - ``ALIGN_FAIL``
-     - The delay search of a main capture failed and aborted the iteration
+     - The alignment of a main capture failed in the delay search or the gain check and aborted the iteration
 
 Event timing
 ~~~~~~~~~~~~

@@ -161,7 +161,8 @@ Unit testbenches
 The hardest units have their own testbenches, each compared with the
 adaptation model: ``dv/unit/tablegen`` (every shift, clamps, repeated taps),
 ``dv/unit/capture`` (buffers, discard reasons, delay search, fraction, fit,
-reader), ``dv/unit/correlator`` (exact sums for two lane rotations, product
+gains just above and below the bound of the gain check, reader),
+``dv/unit/correlator`` (exact sums for two lane rotations, product
 modes) and ``dv/unit/solver`` (first solve against SciPy, pivot failure,
 damped update).
 
@@ -609,12 +610,17 @@ otherwise. The whole set takes about five minutes of simulation.
        current coefficients sample by sample
    * - ``guard_zero_gain``
      - feedback of the receiver DC alone, with ``ALIGN_RATIO`` at 16, passes
-       the delay search and fits a zero gain, so every accumulator column is
-       empty and the iteration ends in ``PIVOT_FAIL``
+       the delay search with the delay and taps of the model and fits a zero
+       gain, which fails the gain check. The iteration ends in
+       ``ALIGN_FAIL`` alone with ``ITER_CYCLES`` at zero, ``G``, ``d``,
+       ``W`` and ``S`` still at their reset value, and the coefficients and
+       banks unchanged
    * - ``guard_small_gain``
      - a receiver gain of -95 dB, with the noise on, gives a fitted gain of
-       about one LSB, whose reciprocal ``W·2^-S`` must still be within
-       2^-12 of the fit, and a whole iteration at that gain must end
+       about one LSB, far below the bound of the gain check. The delay is
+       read back as the model's, the alignment ends in ``ALIGN_FAIL`` alone
+       without publishing its fit, and a whole iteration at that gain ends
+       the same way
    * - ``guard_verify_zero_gain``
      - with both verify captures seeing the receiver DC alone, the
        iteration ends with ``ITER_DONE`` and no failure bit, and the DAC
@@ -644,13 +650,11 @@ otherwise. The whole set takes about five minutes of simulation.
      - the same tables must be rolled back when a -10 dB feedback step of
        200 cycles falls inside the verify capture before the commit
 
-Six of these cases fail on the present RTL and are listed as known
-failures. ``guard_zero_gain`` ends in ``ALIGN_FAIL`` instead, and
-``guard_verify_zero_gain`` and ``guard_gain_limit_zero`` roll back as they
-should but also raise ``ALIGN_FAIL``, which the interrupt table of the
-interface specification gives only for the delay search of a main capture.
-In ``guard_small_gain`` the reciprocal is taken of the rounded gain, with
-``S`` at zero. The last two show that the verify rule can keep bad tables.
+Four of these cases fail on the present RTL and are listed as known
+failures. ``guard_verify_zero_gain`` and ``guard_gain_limit_zero`` roll back
+as they should but also raise ``ALIGN_FAIL``, which the interrupt table of
+the interface specification gives only for a main capture. The last two
+show that the verify rule can keep bad tables.
 With bypass set, both verify captures see the same bypassed output, and a
 feedback step inflates ``E_old``. Nothing in the adaptation description
 prevents either, so these are open questions for the specification as much

@@ -77,7 +77,10 @@ module sbd_align_ctrl #(
     input  wire        [      DIV_W-1:0] gain_den,
     input  wire                          gain_sat,
     input  wire        [  2*VALUE_W-1:0] vnorm,
+    // Once the gain check passes, shift0 lies in 13 to 18 and only its low bits are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire signed [            7:0] shift0,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                          recip_fits,
     input  wire        [      DIV_W-1:0] recip_num,
     output wire        [    SHIFT_W-1:0] shift,
@@ -120,6 +123,9 @@ module sbd_align_ctrl #(
   // Divider
   localparam [DIV_COUNT_W-1:0] GAIN_BITS = 17;
   localparam [DIV_COUNT_W-1:0] RECIP_BITS = 16;
+
+  // |G|^2 of 1/8 in Q2.16
+  localparam [2*VALUE_W-1:0] GAIN_FLOOR = {{(2 * VALUE_W - 27) {1'b0}}, 1'b1, 26'd0};
 
   // Fit windows n = 8 .. 4103 (main) and 8 .. 2055 (verify)
   localparam signed [INDEX_W-1:0] FIT_FIRST = 8;
@@ -199,6 +205,10 @@ module sbd_align_ctrl #(
   wire signed [LAG_W-1:0] split_int = split_down ? peak_lag - 1'b1 : peak_lag;
   wire [15:0] split_mu = split_down ? 16'd0 - frac_q_reg : frac_q_reg;
   wire split_fail = (split_int < 0) || (split_int > DELAY_MAX);
+
+  // A gain below 1/8 leaves too few bits in G for a reciprocal within 2^-12,
+  // so it fails the alignment, a fit of zero included. Above it S is 12 to 17.
+  wire gain_small = (vnorm < GAIN_FLOOR);
 
   // Delay and fit window
   reg [7:0] delay_int_reg;
@@ -327,14 +337,12 @@ module sbd_align_ctrl #(
         S_DC_ADD: state_reg <= S_DC_ROUND;
         S_DC_ROUND: state_reg <= S_RECIP_SHIFT;
         S_RECIP_SHIFT: begin
-          if ((vnorm == {(2 * VALUE_W) {1'b0}}) || (shift0 < 0)) begin
+          if (gain_small) begin
             state_reg <= S_FAIL;
           end else if (recip_fits) begin
             shift_reg <= shift0[SHIFT_W-1:0];
             step_reg  <= 3'd0;
             state_reg <= S_RECIP_I;
-          end else if (shift0 == 0) begin
-            state_reg <= S_FAIL;
           end else begin
             shift_reg <= shift0[SHIFT_W-1:0] - 1'b1;
             step_reg  <= 3'd0;

@@ -202,8 +202,23 @@ def gain_dc(z, y1, window=FIT_WINDOW):
     return G, d
 
 
+# Smallest |G| that passes the gain check
+GAIN_MIN = 1 / 8
+
+
+def gain_fails(G):
+    """Gain check of the fit, a gain of zero included.
+
+    The block tests the held Q2.16 value, so a fit within an LSB or two of
+    the bound can go either way.
+    """
+    return abs(complex(G)) < GAIN_MIN
+
+
 def reciprocal(G):
     """W and S with W 2^-S close to 1/G and the larger part of W in [2^15, 2^16)."""
+    if gain_fails(G):
+        raise ValueError(f"gain {G} fails the gain check and has no reciprocal")
     inv = 1 / complex(G)
     shift = 16 - math.frexp(max(abs(inv.real), abs(inv.imag)))[1]
     while True:

@@ -269,6 +269,22 @@ def test_reciprocal_range_and_accuracy():
         assert abs(W * 2.0 ** -S - 1 / G) <= 2 ** -16 * abs(1 / G)
 
 
+def test_gain_check_and_shift_range():
+    assert am.gain_fails(0) and am.gain_fails(0.1249) and am.gain_fails(2 ** -16 * (1 + 1j))
+    assert not am.gain_fails(0.125) and not am.gain_fails(-0.125j)
+    with pytest.raises(ValueError):
+        am.reciprocal(0)
+    with pytest.raises(ValueError):
+        am.reciprocal(-1.26e-5 + 1.12e-5j)
+
+    # S from 12 at the bound to 17 at the largest held gain
+    largest = ((1 << 17) - 1) / (1 << 16)
+    cases = {12: (0.125, -0.125j), 17: (largest * (1 + 1j), -largest - largest * 1j)}
+    for shift, gains in cases.items():
+        for G in gains:
+            assert am.reciprocal(G)[1] == shift, G
+
+
 def test_reader_exact_formula():
     y1 = np.array([1000 + 0j, -1000 + 300j, 131071 - 131072j, 7 + 7j, 0])
     d = -3 + 5j

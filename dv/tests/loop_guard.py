@@ -216,6 +216,13 @@ def zero_gain_script():
     return script
 
 
+def check_fit_reset(check, tag, read):
+    """No alignment of the case has passed the gain check, so the fit reads its reset value."""
+    fit = {name: read[name] for name in ("gain_i", "gain_q", "dc_i", "dc_q", "recip_i",
+                                         "recip_q", "recip_shift")}
+    check(f"{tag}/fit_not_published", not any(fit.values()), str(fit))
+
+
 def check_zero_gain(groups, check, windows):
     group = groups["run"]
     regs = group["regs"]
@@ -224,7 +231,7 @@ def check_zero_gain(groups, check, windows):
     feedback = complex(*DC_ONLY)
     check("run/dc_feedback", np.all(y == feedback), f"{int(np.sum(y != feedback))} samples differ")
 
-    # Alignment passes, and the fit of a constant gives G = 0
+    # The delay search passes, so the new delay and taps are read back
     R = am.xcorr(*am.envelopes(z, y))
     _, _, d_int, mu, fail = am.peak_and_fraction(R, FLAT_RATIO)
     read = {name: lc.signed(regs[name], 32) for name in lc.ALIGN_REGS}
@@ -232,28 +239,15 @@ def check_zero_gain(groups, check, windows):
     check("run/model_align_pass", not fail, "")
     check("run/align_delay", (dut_int, dut_mu) == (d_int, mu),
           f"got {dut_int} {dut_mu}, want {d_int} {mu}")
-    h_read = np.array([read[f"farrow{k}"] for k in range(4)], np.int64)
-    y1 = am.farrow(y, dut_int, h_read)
-    G, d = am.gain_dc(z, y1)
-    G_read = complex(read["gain_i"], read["gain_q"])
-    d_read = complex(read["dc_i"], read["dc_q"])
-    check("run/gain_zero", G == 0 and G_read == 0, f"fit {G}, read {G_read}")
-    check("run/dc", max(abs(d_read.real - d.real), abs(d_read.imag - d.imag)) <= 1,
-          f"read {d_read}, fit {d}")
-    print(f"  info RECIP {read['recip_i']} {read['recip_q']} shift {read['recip_shift']}")
 
-    # With the reader values read back, every aligned sample and so every diagonal entry is zero
-    W_read = complex(read["recip_i"], read["recip_q"])
-    ytilde = am.reader(y1, d_read, W_read, read["recip_shift"])
-    u = am.basis(ytilde, lc.RESET_TAPS)
-    A, b, _, _ = am.accumulate(u, z, data["current"], taps=lc.RESET_TAPS)
-    check("run/accumulators", np.array_equal(data["A"], A) and np.array_equal(data["b"], b),
-          lc.first_difference(data["A"], A) or lc.first_difference(data["b"], b))
-    empty = np.real(np.diag(A)) <= 0
-    check("run/model_diagonal", empty.any(), f"{int(empty.sum())} of {len(empty)} empty columns")
+    # The fit of a constant is zero and fails the gain check
+    h_read = np.array([read[f"farrow{k}"] for k in range(4)], np.int64)
+    G, _ = am.gain_dc(z, am.farrow(y, dut_int, h_read))
+    check("run/model_gain_fails", G == 0 and am.gain_fails(G), f"fit {G}")
+    check_fit_reset(check, "run", read)
 
     bits = regs["irq"] & li.ENGINE
-    check("run/pivot_fail", bits == H.SBD_IRQ_PIVOT_FAIL, li.names(bits))
+    check("run/align_fail", bits == H.SBD_IRQ_ALIGN_FAIL, li.names(bits))
     check("run/idle", regs["status"] & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP) == 0,
           f"SEQ_STATUS {regs['status']:08x}")
     check("run/iter_cycles", regs["iter_cycles"] == 0, f"ITER_CYCLES {regs['iter_cycles']}")
@@ -262,9 +256,6 @@ def check_zero_gain(groups, check, windows):
     old = lc.coefficients(lc.RESET_TAPS, ZERO_SEED)
     check("run/coefficients", np.array_equal(data["current"], old),
           lc.first_difference(data["current"], old))
-    x0 = data["solution"][am.COLUMNS:]
-    nonzero = sum(1 for entry in x0 if entry[0] or entry[1])
-    check("run/x0_cleared", nonzero == 0, f"{nonzero} of {len(x0)} entries non-zero")
 
 
 # Verify captures of a receiver that gives DC alone
@@ -355,27 +346,24 @@ def check_small_gain(groups, check, windows):
     read = {name: lc.signed(regs[name], 32) for name in lc.ALIGN_REGS}
     dut_int, dut_mu = read["align_delay"] & 0xFF, (read["align_delay"] >> 16) & 0xFFFF
     check("align/model_align_pass", not fail, "")
-    bits = regs["irq"] & li.ENGINE
-    check("align/no_align_fail", not bits & H.SBD_IRQ_ALIGN_FAIL, li.names(bits))
     check("align/align_delay", (dut_int, dut_mu) == (d_int, mu),
           f"got {dut_int} {dut_mu}, want {d_int} {mu}")
 
+    # A fit of about one LSB lies far below the bound, so the held value cannot decide it
     h_read = np.array([read[f"farrow{k}"] for k in range(4)], np.int64)
     G, d = am.gain_dc(z, am.farrow(y, dut_int, h_read))
-    G_read = complex(read["gain_i"], read["gain_q"]) / 2 ** 16
-    W_read = complex(read["recip_i"], read["recip_q"])
-    shift = read["recip_shift"]
-    print(f"  info G fit {G * 2 ** 16:.2f} LSB, read {G_read * 2 ** 16}, "
-          f"d fit {d:.2f}, read {complex(read['dc_i'], read['dc_q'])}, W {W_read}, S {shift}")
-    larger = max(abs(W_read.real), abs(W_read.imag))
-    error = abs(W_read * 2.0 ** -shift * G - 1) if G else float("inf")
-    check("align/recip", error < 2 ** -12 and 2 ** 15 <= larger < 2 ** 16,
-          f"W {W_read} S {shift}, relative error {error:.2e} against the fit")
+    print(f"  info G fit {G * 2 ** 16:.2f} LSB, d fit {d:.2f}")
+    check("align/model_gain_fails", abs(G) < am.GAIN_MIN / 2, f"fit {G * 2 ** 16:.2f} LSB")
+    bits = regs["irq"] & li.ENGINE
+    check("align/align_fail", bits == H.SBD_IRQ_ALIGN_FAIL, li.names(bits))
+    check_fit_reset(check, "align", read)
 
+    # Every capture of the same receiver fails the same way
     whole = groups["whole"]["regs"]
-    check("whole/ended", whole["irq"] & li.ENGINE and whole["status"]
-          & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP) == 0,
-          f"{li.names(whole['irq'])}, SEQ_STATUS {whole['status']:08x}")
+    bits = whole["irq"] & li.ENGINE
+    check("whole/align_fail", bits == H.SBD_IRQ_ALIGN_FAIL, li.names(bits))
+    check("whole/idle", whole["status"] & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP) == 0,
+          f"SEQ_STATUS {whole['status']:08x}")
 
 
 # Discard reasons that coincide

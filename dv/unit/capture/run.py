@@ -313,6 +313,30 @@ def fail_case(name, rng):
     check(f"{name}/fail", bool(aligns) and aligns[0]["fail"] == 1)
 
 
+def gain_floor_case(name, rng, gain):
+    """A gain below the bound of the gain check: the delay is published, the fit is not."""
+    zi, zq, yi, yq = make_pair(rng, 60.4, gain, (20, -10), 2.0)
+    stim = os.path.join(BUILD, f"{name}.stim")
+    write_stim(stim, zi, zq, yi, yq, BEATS)
+    out = simulate(name, [f"cap {BEATS} 8193 0 {stim}", f"align 0 {RATIO}"])
+    aligns = [parse_align(f) for f in out if f[0] == "align"]
+    if not aligns:
+        check(f"{name}/align", False, "no result")
+        return
+    res = aligns[0]
+    R = model.xcorr(*model.envelopes(model.cplx(zi, zq), model.cplx(yi, yq)))
+    _, _, d_int, mu, fail = model.peak_and_fraction(R, RATIO)
+    check(f"{name}/model_search_passes", not fail)
+    check(f"{name}/delay", (res["d_int"], res["mu"]) == (d_int, mu),
+          f"{res['d_int']} {res['mu']} vs {d_int} {mu}")
+    y1 = model.farrow(model.cplx(yi, yq), d_int, model.farrow_coefs(mu)[1])
+    G, _ = model.gain_dc(model.cplx(zi, zq), y1)
+    check(f"{name}/model_gain_fails", model.gain_fails(G * (1 + TOL)), f"fit {G}")
+    check(f"{name}/fail", res["fail"] == 1)
+    check(f"{name}/fit_not_published", res["g"] == res["d"] == res["w"] == (0, 0) and res["s"] == 0,
+          f"G {res['g']} d {res['d']} W {res['w']} S {res['s']}")
+
+
 def main():
     if not build():
         print("0 passed, 1 failed")
@@ -334,6 +358,8 @@ def main():
     discard_case("power_shift_main", rng, BEATS, 20, -1, noise=1.0)
     discard_case("verify_short", rng, VERIFY_BEATS, 20, 0)
     fail_case("uncorrelated", rng)
+    alignment_case("gain_floor", rng, 60.4, 0.14 + 0.02j, (20, -10), 2.0)
+    gain_floor_case("gain_below_floor", rng, 0.12 - 0.02j)
     print(f"{results['passed']} passed, {results['failed']} failed")
     return 0 if results["failed"] == 0 else 1
 
