@@ -98,6 +98,52 @@ Top-level cases
      - dense random peak trains with TDD gaps, counters matched to the model
    * - ``cfr_overload_lanes``
      - the winning peak in every block offset while every generator is busy
+   * - ``dir_swap_taps``
+     - swaps in lanes 0, 1 and 2 with index taps 0 to 3, a ``COMMIT`` refused at
+       ``n + 3`` and taken late at ``n + 4``, a table write at ``n + 4`` into the
+       bank just freed, a new ``COMMIT_BEAT`` while a swap is pending, and bypass
+       set over the beat of a swap
+   * - ``dir_commit_edges``
+     - bypass cleared in the swap cycle (refused) and one cycle later (taken),
+       swaps at lanes 1 and 2 of the earliest beat, points exactly 2^31 and
+       2^31 - 1 beats ahead, and taps written in bypass while a commit is pending
+   * - ``dir_taps_in_flight``
+     - ``ACT_TAPS`` and shift changes written two to four cycles after bypass is
+       set, while unbypassed beats are still in the actuator
+   * - ``dir_gap_events``
+     - pulses that overshoot into TDD gaps, so that non-accepted beats carry
+       samples above the bound and saturating actuator outputs, none of them
+       counted in ``CFR_RESID``, ``CFR_DROP2`` or ``ACT_SAT``
+   * - ``dir_counter_collide``
+     - stage 2 drops and residual samples in the same cycle, counter clears in
+       such a cycle, and a stage 2 drop read one cycle before and in the first
+       cycle it is visible
+   * - ``dir_bound_change``
+     - ``CFR_THR2`` raised or lowered just before stage 2 is enabled, with the
+       bound taken from the value at the actuator input
+   * - ``dir_bound_actuator``
+     - residual samples judged at the actuator input while tables halve or
+       raise the output, and a pulse write for a chain whose CFR is off
+   * - ``dir_threshold_range``
+     - thresholds of 0x8000 and above, with ``T^2`` at 32 bits and ``B^2`` past
+       32 bits on loud and full-scale input
+   * - ``dir_enable_toggle``
+     - stage enables of all four chains toggled every few cycles in dense peaks
+   * - ``dir_settings_after_disable``
+     - thresholds and gains written exactly 40 cycles after each stage is
+       disabled, with a peak in the last enabled block
+   * - ``dir_pulse_read_busy``
+     - every pulse tap of every chain read, and a write refused, while the
+       generators play
+
+Two of these fail on the present RTL and are listed as known failures. An
+``ACT_TAPS`` write two cycles after bypass is set at ``C`` changes the output of
+the unbypassed beats named ``C - 3`` to ``C``, which are still in the actuator.
+With table 0 moved to data tap 1, those beats come out one sample late. A
+shift change at the same distance is taken correctly. The interface
+specification gives the timing of bypass and the shift but not of the taps,
+so it should say whether software must wait for the actuator to drain after
+setting bypass. ``dir_commit_edges`` meets the same fault in its last step.
 
 CFR target
 ----------
@@ -373,6 +419,10 @@ top-level and closed-loop case.
    * - ``reset_edges``
      - a commit, a CFR enable and a threshold written in the last cycles
        before reset, then a second reset one cycle after the first
+   * - ``reset_cfr_first_beat``
+     - full-scale beats up to the reset and CFR enabled from the first cycle
+       after it, with window 4 on stage 2, and a peak on the first accepted
+       beat that is cancelled only if the history reads as zero
    * - ``irq_skip_align``
      - ``SKIPPED`` from a capture below the power floor and ``ALIGN_FAIL`` from
        a peak-to-mean ratio the model says no capture reaches, each masked,

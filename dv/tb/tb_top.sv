@@ -70,6 +70,8 @@ module tb_top;
       end
     end
     if (irq !== irq_expect) mismatch(cycle, $sformatf("irq exp %0d obs %0d", irq_expect, irq));
+    // The model never starts the engine, so no chain is ever selected, in reset or out of it
+    if (m_obs_sel !== 2'd0) mismatch(cycle, $sformatf("m_obs_sel %0d, engine idle", m_obs_sel));
 
     finish_access(cycle);
     count_bound(cycle);
