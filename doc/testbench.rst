@@ -107,10 +107,9 @@ In every cycle both benches check that ``tready`` is low in reset and in the
 first cycle after it and high otherwise, that ``pready`` is low in reset and
 that ``m_obs_sel`` is zero after reset. ``tb_top`` requires ``m_obs_sel`` to be
 zero in every cycle, because its cases never start the engine. In reset
-``tb_loop`` also checks that
-the outputs are cleared, which ``tb_top`` takes from the model. ``tb_top``
-reports up to ten mismatches and fails at the end of the run, and ``tb_loop``
-stops at the first one because its runs are long.
+``tb_loop`` also checks that the outputs are cleared, which ``tb_top`` takes
+from the model. ``tb_top`` reports up to ten mismatches and fails at the end of
+the run, and ``tb_loop`` stops at the first one because its runs are long.
 
 Builds
 ~~~~~~
