@@ -135,6 +135,9 @@ Top-level cases
    * - ``dir_pulse_read_busy``
      - every pulse tap of every chain read, and a write refused, while the
        generators play
+   * - ``dir_pulse_alloc_write``
+     - a pulse write in the allocation cycle to tap 0, 1, 2 or 3, the first taps
+       the generator plays, of either stage
 
 Two of these fail on the present RTL and are listed as known failures. An
 ``ACT_TAPS`` write two cycles after bypass is set at ``C`` changes the output of

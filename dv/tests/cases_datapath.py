@@ -7,7 +7,8 @@ from cases_directed import (ACT_CTRL, ACT_STATUS, ACT_TAPS, CFR_CTRL, CFR_DROP1,
                             DP_LAT, GAIN_UNITY, IRQ_ENABLE, IRQ_STATUS, LANES, NAME_OFS,
                             PULSE_ADDR, PULSE_DATA, TBL_ADDR, TBL_GAIN, TBL_SLOPE, Case,
                             cfr_pulse, commit, first_bank, load_pulse, load_tables, reg, require,
-                            smooth_tables, spec_actuator, spec_isolated, status_read, word)
+                            smooth_tables, spec_actuator, spec_alpha, spec_isolated, status_read,
+                            word)
 from sbd_model import cfr_stage
 
 # Every index tap 0 to 3 and every data tap, table t in bits [4t+3:4t]
@@ -385,10 +386,12 @@ def counter_collide():
     case.read(reg(1, CFR_DROP2), 0, at=2 * j + DROP2_EVENT + 1)
     case.read(reg(2, CFR_DROP2), 1, at=2 * (j + 1) + DROP2_EVENT + 2)
 
+    # A stage 2 drop alone raises CFR_DROP
     case.skip_to(case.cycles - 20)
     for k in (1, 2):
         case.read(reg(k, CFR_DROP2), 1)
         case.read(reg(k, CFR_RESID), 0)
+    case.read(IRQ_STATUS, 0x0060, mask=0x0666)
     return case.finish()
 
 
@@ -773,6 +776,55 @@ def taps_in_flight():
     return case.finish()
 
 
+def pulse_alloc_write():
+    """A pulse write in the allocation cycle to one of the first taps, which the generator plays."""
+    case = Case(2000, 43)
+    pulse = cfr_pulse()
+    for k in range(CHAINS):
+        load_pulse(case, k, pulse)
+    T, amplitude = 8000, (15000, 12000)
+    for k in range(CHAINS):
+        case.write(reg(k, CFR_THR1), T)
+        case.write(reg(k, CFR_THR2), T)
+    case.tvalid[case.now:case.cycles - DP_LAT, :] = True
+
+    # chain: (stage, tap written in the allocation cycle, its new value)
+    probes = [(1, 0, (30000, -20000)), (1, 2, (-25000, 9000)), (2, 1, (12000, 31000)),
+              (2, 3, (-30000, -30000))]
+    landed = []
+    for k, (stage, tap, value) in enumerate(probes):
+        lead = 68 if stage == 2 else 0
+        case.skip_to(case.now + 20)
+        enable = case.now + (case.now & 1) + 2 * lead
+        peak_beat = enable - lead
+        case.put(k, 3 * peak_beat + 1, amplitude)
+        case.write(reg(k, CFR_CTRL), stage, at=enable)
+        case.write(reg(k, CFR_CTRL), 0, at=enable + 4)
+        alloc = peak_beat + (DROP1_EVENT if stage == 1 else DROP2_EVENT)
+        case.write(PULSE_ADDR, k << 12 | tap, at=alloc - 2)
+        case.write(PULSE_DATA, word(value), at=alloc)
+        landed.append((k, 3 * peak_beat + 1 - 64 + tap, tap, value))
+    case.skip_to(case.now + 20)
+    for k, (_, tap, value) in enumerate(probes):
+        case.write(PULSE_ADDR, k << 12 | tap)
+        case.read(PULSE_DATA, word(value))
+
+    def check(result):
+        aI, aQ = spec_alpha(amplitude[0], amplitude[1], T, GAIN_UNITY)
+        for k, sample, tap, value in landed:
+            want = []
+            for h in (value, pulse[tap]):
+                sI = aI * int(h[0]) - aQ * int(h[1])
+                sQ = aI * int(h[1]) + aQ * int(h[0])
+                want.append(((-sI + (1 << 14)) >> 15, (-sQ + (1 << 14)) >> 15))
+            require(want[0] != want[1], f"chain {k}: new tap {tap} would not show")
+            beat, lane = divmod(sample, LANES)
+            out = tuple(int(v) for v in result["dac_data"][beat + DP_LAT, k, lane])
+            require(out == want[0], f"chain {k} tap {tap}: model {out}, spec {want[0]}")
+    case.checks.append(check)
+    return case.finish()
+
+
 CASES = [
     ("dir_swap_taps", swap_taps),
     ("dir_commit_edges", commit_edges),
@@ -786,4 +838,5 @@ CASES = [
     ("dir_bound_actuator", bound_actuator),
     ("dir_settings_after_disable", settings_after_disable),
     ("dir_taps_in_flight", taps_in_flight),
+    ("dir_pulse_alloc_write", pulse_alloc_write),
 ]
