@@ -148,6 +148,11 @@ specification gives the timing of bypass and the shift but not of the taps,
 so it should say whether software must wait for the actuator to drain after
 setting bypass. ``dir_commit_edges`` meets the same fault in its last step.
 
+These cases and the ``m_obs_sel`` check of ``tb_top`` were run with
+``run.py --only``, together with ``dir_reset_traffic``, ``dir_apb_in_reset``,
+``reset_actuator`` and ``reset_edges`` for the new check. The other top-level
+cases have not been rerun since that check was added.
+
 CFR target
 ----------
 
