@@ -85,7 +85,8 @@ A capture is discarded, and the counter of its first reason incremented, when:
    * - Reason
      - Rule
    * - TDD
-     - a captured beat of the chain had ``m_dac_valid`` low
+     - a captured beat of the chain had ``m_dac_valid`` low, or a beat of a
+       verify capture passed the actuator in bypass
    * - observation
      - ``s_axis_obs_tvalid`` was low in a capture cycle
    * - clipping
@@ -94,6 +95,14 @@ A capture is discarded, and the counter of its first reason incremented, when:
      - the mean ``|z|^2`` is below ``LOW_POWER``, taken as the sum over the
        capture shifted right by 13 for a main capture and by 11 for a
        capture shorter than 1,366 beats (the verify capture)
+
+A beat passes the actuator in bypass when ``ACT_CTRL`` bypass of the chain
+is set in the cycle that gives the beat its name. After a write at ``C``
+that sets bypass, this holds for the beats named ``C + 1`` or later. We discard these
+captures because the verify compares ``y`` with ``x``, and a bypassed output
+matches ``x`` whatever the tables hold, so the verify would keep any tables.
+They are counted in ``DISCARD_TDD``. A main capture in bypass is valid,
+because the first tables are normally learned in bypass.
 
 A discarded capture is retried after ``HOLDOFF`` cycles, at most ``RETRIES``
 times in all, after which the chain is marked skipped for this round.
@@ -293,7 +302,12 @@ delay and fraction of the main capture, fit gain and DC, and form
 from the capture before the commit and ``E_new, X_new`` after it, the unit
 rolls back when ``E_new·X_old > E_old·X_new·(1 + VERIFY_MARGIN / 2^16)``:
 it swaps back at a new point and restores the previous coefficients. A
-verify capture that is still discarded after its last try rolls back too.
+verify capture that is still discarded after its last try rolls back too,
+and so does a verify capture whose gain fit fails, as it does when the
+feedback holds only the receiver DC. Bypass that stays set through every try
+of a verify capture therefore ends in a rollback. Whenever an iteration ends
+without keeping the tables it generated, the shadow bank is marked not
+loaded (interface specification, section Actuator tables).
 
 Verify margin
 ~~~~~~~~~~~~~

@@ -452,6 +452,12 @@ compares the normalised errors ``E = sum |y' - x|^2`` and ``Z = sum |x|^2`` of
 the aligned feedback ``y'``. The commit is rolled back when
 ``E_new·Z_old > E_old·Z_new·(1 + margin)``.
 
+A chain in bypass sends ``x`` itself to the PA, so a verify capture taken in
+bypass would find the same small error for any tables. The select unit
+delays the bypass bit of the chain along with ``x`` and shows a bypassed
+verify beat as not valid, so the capture is discarded and, once its tries
+run out, the iteration rolls back.
+
 Table and tap ownership
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -460,3 +466,10 @@ changes are refused for a chain while an iteration owns it. Taps and the
 index shift change only in bypass, and bypass is cleared only when the
 active bank was loaded after the last tap or shift change, so a rollback
 always returns to tables built for the taps in force.
+
+When an iteration ends after generate without keeping its tables, the
+sequencer pulses ``shadow_drop`` for the chain in the cycle that it leaves
+its last locked step, and the register block marks the shadow bank not
+loaded. A software commit is refused while bypass is clear and the shadow
+bank is not loaded, and bypass cannot be cleared while a commit to such a
+bank is pending, so rejected or unjudged tables never reach the DAC.

@@ -554,7 +554,8 @@ not ``ITER_DONE``, and leaves ``ITER_CYCLES`` as it was. A failed verify
 capture or alignment ends the iteration with ``ROLLBACK`` and ``ITER_DONE``.
 After the commit this rolls the new tables back. Before the commit nothing
 has been swapped, so the tables in use stay and only the pending
-coefficients are dropped. A verify capture that is still discarded after its last try
+coefficients are dropped. A failed verify alignment does not raise
+``ALIGN_FAIL``, which belongs to the delay search of a main capture. A verify capture that is still discarded after its last try
 also marks the chain skipped, as a main capture would. It raises
 ``SKIPPED`` and sets the bit of the chain in ``SEQ_STATUS[19:16]``.
 
@@ -680,6 +681,18 @@ commit pending. Table contents cannot be read back. ``TBL_GAIN`` and
 The active bank is named by ``ACT_STATUS[0]``, which is 0 after reset. The
 RAM contents are not reset, so both banks are marked not loaded after reset.
 
+The adaptation engine writes the shadow bank in generate and marks it loaded
+in the same way. An iteration that ends after generate has begun, without
+keeping its new tables, marks the shadow bank not loaded, because the bank
+then holds tables that were rejected or never judged. This covers a
+rollback, where the swap back leaves the rejected tables in the shadow bank,
+and a stop, a discarded verify capture or a failed verify alignment before
+the commit. The flag changes before the iteration releases the chain, so no
+software commit can take the bank in between. An iteration that keeps its
+tables leaves the previous tables in the shadow bank, still marked loaded.
+For example, after a rollback on a chain that was running with bank 1 active
+and both banks loaded, ``ACT_STATUS`` reads 0x9.
+
 Actuator control
 ~~~~~~~~~~~~~~~~
 
@@ -693,7 +706,9 @@ bypass is 0. An ``ACT_CTRL`` write that changes the index shift answers
 ``pslverr`` when bypass is 0 before the write or in the written value. Every
 accepted ``ACT_TAPS`` write and every accepted shift change marks both banks
 not loaded. An ``ACT_CTRL`` write that clears bypass answers ``pslverr`` while
-the active bank is not loaded. Setting bypass is always accepted.
+the active bank is not loaded, or while a commit of the chain is pending
+(``ACT_STATUS[1]``) and the shadow bank is not loaded. Setting bypass is
+always accepted.
 
 Commit
 ~~~~~~
@@ -711,6 +726,12 @@ table read, and ``ACT_STATUS[1]`` reads as clear from cycle ``n + 4``, where
 changes in cycle ``n + 1``. A ``COMMIT`` write while a commit of the chain is
 pending, or with lane 3, answers ``pslverr``. A point 2^31 or more beats
 ahead counts as earlier, so it is taken at once as a late commit.
+
+A ``COMMIT`` write also answers ``pslverr`` while bypass is 0 and the shadow
+bank is not loaded, so tables that were never loaded or that the engine
+rejected cannot reach the output. In bypass such a commit is accepted and
+does no harm, because bypass then cannot be cleared until a loaded bank is
+active again.
 
 ``COMMIT_BEAT`` can be written while a commit of the chain is pending. The
 pending commit keeps the point it was requested with, and the new value is

@@ -547,8 +547,9 @@ matched against the ``irq`` pin.
      - ``LOW_POWER`` raised during generate and again during the commit, so
        that the verify capture before and then after the commit is
        discarded on every try: ``ROLLBACK`` and ``ITER_DONE``, the
-       coefficients and the active bank as before the iteration, and the
-       actuator output of the original tables
+       coefficients and the active bank as before the iteration, the
+       shadow bank marked not loaded, and the actuator output of the
+       original tables
    * - ``dir_tdd_pulse_edges``
      - a top-level case: TDD gaps of 1, 3 and 8 beats with their edges at
        every offset from 24 beats before to 24 beats after an isolated
@@ -616,8 +617,9 @@ otherwise. The whole set takes about five minutes of simulation.
        2^-12 of the fit, and a whole iteration at that gain must end
    * - ``guard_verify_zero_gain``
      - with both verify captures seeing the receiver DC alone, the
-       iteration ends with ``ITER_DONE`` and no failure bit, and the DAC
-       output matches the coefficients kept or restored
+       iteration ends with ``ITER_DONE`` and no failure bit (a failed verify
+       alignment raises no ``ALIGN_FAIL``), and the DAC output matches the
+       coefficients kept or restored
    * - ``guard_gain_limit_zero``
      - ``GAIN_LIMIT`` at zero writes zero tables, which are on the DAC during
        verify after and are rolled back with ``ROLLBACK`` and ``ITER_DONE``
@@ -637,23 +639,33 @@ otherwise. The whole set takes about five minutes of simulation.
        mask raise nothing and leave the engine idle
    * - ``guard_bypass_verify``
      - current coefficients whose tables the model finds 3.6 times worse
-       are rolled back in traffic, and must be rolled back as well when
-       bypass is set from correlate on
+       are rolled back in traffic. With bypass set from correlate on, or
+       from verify after on, every try of the verify capture is discarded
+       under the TDD rule, so the iteration ends in ``ROLLBACK``,
+       ``ITER_DONE`` and ``SKIPPED`` with three TDD discards and the skip
+       bit. With bypass set only through the main capture the tables are
+       judged and rolled back as in traffic. The DAC output keeps the old
+       tables every time
+   * - ``guard_shadow_dropped``
+     - a stop in generate and a rollback by the verify both leave the
+       shadow bank marked not loaded (``ACT_STATUS`` 0x9 with bank 1
+       active). A software ``COMMIT`` with bypass clear is then refused and
+       changes nothing. In bypass the commit is taken, the dropped bank
+       becomes active and clearing bypass is refused until the loaded bank
+       is committed back. With a commit of the dropped bank pending far
+       ahead, clearing bypass is refused as well. The DAC output keeps the
+       old tables
    * - ``guard_feedback_step``
      - the same tables must be rolled back when a -10 dB feedback step of
        200 cycles falls inside the verify capture before the commit
 
-Six of these cases fail on the present RTL and are listed as known
-failures. ``guard_zero_gain`` ends in ``ALIGN_FAIL`` instead, and
-``guard_verify_zero_gain`` and ``guard_gain_limit_zero`` roll back as they
-should but also raise ``ALIGN_FAIL``, which the interrupt table of the
-interface specification gives only for the delay search of a main capture.
-In ``guard_small_gain`` the reciprocal is taken of the rounded gain, with
-``S`` at zero. The last two show that the verify rule can keep bad tables.
-With bypass set, both verify captures see the same bypassed output, and a
-feedback step inflates ``E_old``. Nothing in the adaptation description
-prevents either, so these are open questions for the specification as much
-as for the RTL.
+Three of these cases fail on the present RTL and are listed as known
+failures. ``guard_zero_gain`` ends in ``ALIGN_FAIL`` instead of
+``PIVOT_FAIL``, and in ``guard_small_gain`` the reciprocal is taken of the
+rounded gain, with ``S`` at zero. ``guard_feedback_step`` shows that the
+verify rule can keep bad tables when a feedback step inflates ``E_old``.
+Nothing in the adaptation description prevents it, so it stays a known
+limitation.
 
 Random soak
 -----------

@@ -88,6 +88,7 @@ module sbd_dpd (
   wire [CH-1:0] engine_commit_req;
   wire [`SBD_BEAT_CNT_W-1:0] engine_commit_beat;
   wire [CH-1:0] init_done;
+  wire [CH-1:0] shadow_drop;
   wire [`SBD_IRQ_W-`SBD_IRQ_ITER_DONE-1:0] engine_irq_event;
   wire [`SBD_APB_ADDR_W-1:0] engine_setup_addr;
   wire [`SBD_APB_DATA_W-1:0] engine_setup_wdata;
@@ -206,6 +207,7 @@ module sbd_dpd (
       .dac_data      (chain_data),
       .dac_valid     (chain_valid),
       .act_in_data   (act_in_data),
+      .act_bypass    (act_bypass),
       .s_obs_data    (s_axis_obs_tdata),
       .s_obs_valid   (obs_valid),
       .act_taps      (act_taps),
@@ -223,6 +225,7 @@ module sbd_dpd (
       .commit_req    (engine_commit_req),
       .commit_beat   (engine_commit_beat),
       .init_done     (init_done),
+      .shadow_drop   (shadow_drop),
       .irq_event     (engine_irq_event),
       .setup_addr    (engine_setup_addr),
       .setup_wdata   (engine_setup_wdata),
@@ -286,6 +289,7 @@ module sbd_dpd (
       .capture_window     (capture_window),
       .engine_tbl_wr_en   (engine_tbl_wr_en),
       .init_done          (init_done),
+      .shadow_drop        (shadow_drop),
       .engine_irq_event   (engine_irq_event),
       .engine_setup_addr  (engine_setup_addr),
       .engine_setup_wdata (engine_setup_wdata),

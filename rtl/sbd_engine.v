@@ -11,6 +11,7 @@ module sbd_engine (
     input wire [`SBD_CHAINS*`SBD_BEAT_W-1:0] dac_data,
     input wire [`SBD_CHAINS-1:0] dac_valid,
     input wire [`SBD_CHAINS*`SBD_BEAT_W-1:0] act_in_data,
+    input wire [`SBD_CHAINS-1:0] act_bypass,
     input wire [`SBD_BEAT_W-1:0] s_obs_data,
     input wire s_obs_valid,
     input wire [`SBD_CHAINS*`SBD_TABLES*2*`SBD_TAP_W-1:0] act_taps,
@@ -28,6 +29,7 @@ module sbd_engine (
     output wire [`SBD_CHAINS-1:0] commit_req,
     output wire [`SBD_BEAT_CNT_W-1:0] commit_beat,
     output wire [`SBD_CHAINS-1:0] init_done,
+    output wire [`SBD_CHAINS-1:0] shadow_drop,
     output wire [`SBD_IRQ_W-`SBD_IRQ_ITER_DONE-1:0] irq_event,
     input wire [`SBD_APB_ADDR_W-1:0] setup_addr,
     input wire [`SBD_APB_DATA_W-1:0] setup_wdata,
@@ -178,7 +180,8 @@ module sbd_engine (
       .commit_beat     (commit_beat),
       .coef_commit     (coef_commit),
       .coef_restore    (coef_restore),
-      .init_done       (init_done)
+      .init_done       (init_done),
+      .shadow_drop     (shadow_drop)
   );
 
   assign irq_event = {
@@ -212,6 +215,7 @@ module sbd_engine (
       .dac_data          (dac_data),
       .dac_valid         (dac_valid),
       .act_in_data       (act_in_data),
+      .act_bypass        (act_bypass),
       .act_taps          (act_taps),
       .act_shift         (act_shift),
       .gain_limit        (gain_limit),

@@ -5,13 +5,16 @@
 // and gain limit of the chain in work, steers table writes to that chain and
 // shares the correlator between the sequencer, the solver and register reads.
 // The actuator input x is delayed by the actuator latency so that it meets
-// the z beat of the same input beat at the capture.
+// the z beat of the same input beat at the capture. A verify capture shows a
+// beat that passed the actuator in bypass as not valid, so the capture is
+// discarded under the TDD rule.
 module sbd_engine_select (
     input wire clk,
     input wire [`SBD_CHAIN_SEL_W-1:0] chain,
     input wire [`SBD_CHAINS*`SBD_BEAT_W-1:0] dac_data,
     input wire [`SBD_CHAINS-1:0] dac_valid,
     input wire [`SBD_CHAINS*`SBD_BEAT_W-1:0] act_in_data,
+    input wire [`SBD_CHAINS-1:0] act_bypass,
     input wire [`SBD_CHAINS*`SBD_TABLES*2*`SBD_TAP_W-1:0] act_taps,
     input wire [`SBD_CHAINS*`SBD_SHIFT_W-1:0] act_shift,
     input wire [`SBD_CHAINS*`SBD_GAIN_LIMIT_W-1:0] gain_limit,
@@ -54,6 +57,7 @@ module sbd_engine_select (
   wire [BEAT_W-1:0] z_beat = dac_data[chain*BEAT_W+:BEAT_W];
 
   reg [BEAT_W-1:0] x_pipe_reg[0:X_DELAY-1];
+  reg [X_DELAY-1:0] bypass_pipe_reg;
   integer stage;
 
   always @(posedge clk) begin
@@ -61,10 +65,15 @@ module sbd_engine_select (
     for (stage = 1; stage < X_DELAY; stage = stage + 1) begin
       x_pipe_reg[stage] <= x_pipe_reg[stage-1];
     end
+    bypass_pipe_reg <= {bypass_pipe_reg[X_DELAY-2:0], act_bypass[chain]};
   end
 
+  // The verify compares y with x, which a bypassed beat makes equal whatever
+  // the tables, so such a beat must not reach the verify sums
+  wire x_bypassed = cap_verify && bypass_pipe_reg[X_DELAY-1];
+
   assign tx_beat = cap_verify ? x_pipe_reg[X_DELAY-1] : z_beat;
-  assign tx_valid = dac_valid[chain];
+  assign tx_valid = dac_valid[chain] && !x_bypassed;
 
   // Settings of the chain in work
   assign taps = act_taps[chain*TAPS_W+:TAPS_W];

@@ -30,6 +30,7 @@ module sbd_regs_chain (
     input  wire                                        capture_window,
     input  wire                                        table_write,
     input  wire                                        init_done,
+    input  wire                                        shadow_drop,
     output wire [              `SBD_CFR_CTRL_EN_W-1:0] cfr_enable,
     output wire [             `SBD_CFR_CTRL_WIN_W-1:0] cfr_win,
     output wire [                   `SBD_SAMPLE_W-1:0] cfr_thr1,
@@ -132,15 +133,17 @@ module sbd_regs_chain (
   wire shift_change = wr_shift != shift_reg;
   wire bypass_clear = bypass_reg & ~wr_bypass;
   wire active_loaded = loaded_reg[active_bank];
+  wire shadow_loaded = loaded_reg[~active_bank];
 
   wire ctrl_err = sel[C_CFR_CTRL] & win_change & ((|enable_reg) | (|wr_enable));
   wire stage1_err = (sel[C_CFR_THR1] | sel[C_CFR_GAIN1]) & enable_reg[STAGE1];
   wire stage2_err = (sel[C_CFR_THR2] | sel[C_CFR_GAIN2]) & enable_reg[STAGE2];
   wire taps_err = sel[C_ACT_TAPS] & (~bypass_reg | owned);
   wire shift_err = shift_change & (~(bypass_reg & wr_bypass) | owned);
-  wire bypass_err = bypass_clear & ~active_loaded;
+  wire bypass_err = bypass_clear & (~active_loaded | (commit_busy & ~shadow_loaded));
   wire act_err = sel[C_ACT_CTRL] & (shift_err | bypass_err);
-  wire commit_err = sel[C_COMMIT] & (commit_busy | commit_lock | (wr_lane >= LANES));
+  wire commit_err = sel[C_COMMIT] & (commit_busy | commit_lock | (wr_lane >= LANES) |
+      (~bypass_reg & ~shadow_loaded));
 
   assign rule_err = ctrl_err | stage1_err | stage2_err | taps_err | act_err | commit_err;
   assign pulse_locked = (|enable_reg) | (|gen_busy);
@@ -198,6 +201,9 @@ module sbd_regs_chain (
     end
     if (table_write) begin
       loaded_next[~active_bank] = 1'b1;
+    end
+    if (shadow_drop) begin
+      loaded_next[~active_bank] = 1'b0;
     end
     if (init_done) begin
       loaded_next = {BANKS{1'b1}};

@@ -7,6 +7,8 @@
 // pulse in the first cycle of its state. A stop request or a failed step is
 // acted on only where one step hands over to the next, and once the swap has
 // been requested every way out of the iteration passes the rollback states.
+// An iteration that leaves its own uncommitted or rejected tables in the
+// shadow bank marks that bank not loaded on its way out.
 module sbd_sequencer (
     input wire clk,
     input wire rst_n,
@@ -70,7 +72,8 @@ module sbd_sequencer (
     output wire [`SBD_BEAT_CNT_W-1:0] commit_beat,
     output wire coef_commit,
     output wire coef_restore,
-    output wire [`SBD_CHAINS-1:0] init_done
+    output wire [`SBD_CHAINS-1:0] init_done,
+    output wire [`SBD_CHAINS-1:0] shadow_drop
 );
 
   localparam CH = `SBD_CHAINS;
@@ -184,6 +187,7 @@ module sbd_sequencer (
   reg committed_reg;
   reg completed_reg;
   reg rolled_reg;
+  reg written_reg;
   reg [TIMER_W-1:0] timer_reg;
   reg [TRIES_W-1:0] tries_left_reg;
   reg [CHAIN_W-1:0] obs_sel_reg;
@@ -397,6 +401,7 @@ module sbd_sequencer (
       committed_reg  <= 1'b0;
       completed_reg  <= 1'b0;
       rolled_reg     <= 1'b0;
+      written_reg    <= 1'b0;
       timer_reg      <= {TIMER_W{1'b0}};
       tries_left_reg <= {TRIES_W{1'b0}};
       obs_sel_reg    <= {CHAIN_W{1'b0}};
@@ -426,6 +431,7 @@ module sbd_sequencer (
         committed_reg <= 1'b0;
         completed_reg <= 1'b0;
         rolled_reg    <= 1'b0;
+        written_reg   <= 1'b0;
       end
       if (state_reg == ST_SELECT && entered_reg) begin
         obs_sel_reg <= chain_reg;
@@ -456,6 +462,9 @@ module sbd_sequencer (
       // Outcome of the iteration
       if ((cap_gave_up || align_failed) && verify_phase) begin
         rolled_reg <= 1'b1;
+      end
+      if (state_reg == ST_GEN) begin
+        written_reg <= 1'b1;
       end
       if (state_reg == ST_SWAP || state_reg == ST_INIT_SWAP) begin
         committed_reg <= 1'b1;
@@ -525,6 +534,11 @@ module sbd_sequencer (
   assign coef_restore = state_reg == ST_ROLL_SWAP && entered_reg;
   assign init_done    = state_reg == ST_INIT_END ? chain_onehot : {CH{1'b0}};
 
+  // Raised while the chain is still locked, so no software commit can take
+  // the bank in the cycle that it is dropped
+  wire leaving = state_next == ST_FINISH && state_reg != ST_FINISH;
+  assign shadow_drop = leaving && written_reg && !committed_reg ? chain_onehot : {CH{1'b0}};
+
   // Status, ownership and events
   wire [STEP_W-1:0] step_now = step_of(state_reg, phase_reg);
   wire in_iteration = state_reg != ST_IDLE;
@@ -545,7 +559,7 @@ module sbd_sequencer (
   assign rollback_event   = finishing && rolled_reg;
   assign skipped_event    = cap_gave_up;
   assign pivot_fail_event = pivot_failed;
-  assign align_fail_event = align_failed;
+  assign align_fail_event = align_failed && !verify_phase;
   assign discard_event    = cap_discarded;
   assign discard_reason   = cap_reason;
 

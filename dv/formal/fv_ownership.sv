@@ -63,6 +63,7 @@ module fv_ownership (
   logic [CH-1:0] capture_window;
   logic [CH-1:0] engine_commit;
   logic [CH-1:0] init_done;
+  logic [CH-1:0] shadow_drop;
   logic cap_start;
   logic align_start;
   logic corr_start;
@@ -146,7 +147,8 @@ module fv_ownership (
       .commit_beat     (),
       .coef_commit     (),
       .coef_restore    (),
-      .init_done       (init_done)
+      .init_done       (init_done),
+      .shadow_drop     (shadow_drop)
   );
 
   fv_compare_env compare_env (
@@ -284,6 +286,7 @@ module fv_ownership (
       .capture_window     (capture_window),
       .engine_tbl_wr_en   (engine_table_write),
       .init_done          (init_done),
+      .shadow_drop        (shadow_drop),
       .engine_irq_event   ('0),
       .engine_setup_addr  (engine_setup_addr),
       .engine_setup_wdata (engine_setup_wdata),
@@ -446,6 +449,9 @@ module fv_ownership (
       a_engine_table_quiet : assert ((engine_table_write & act_pending) == '0);
       a_one_writer : assert ((engine_table_write & software_write) == '0);
       a_coef_free : assert (!coef_wr_en || !owned[coef_chain]);
+      a_drop_locked : assert ((shadow_drop & ~commit_lock) == '0);
+      a_written_locked :
+      assert (!u_sequencer.written_reg || commit_lock != '0 || state == 5'd0 || state == 5'd22);
 
       // Commits and captures
       a_commit_outside_window : assert ((software_commit & window_before) == '0);

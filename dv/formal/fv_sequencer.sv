@@ -171,7 +171,8 @@ module fv_sequencer #(
       .commit_beat     (),
       .coef_commit     (),
       .coef_restore    (),
-      .init_done       ()
+      .init_done       (),
+      .shadow_drop     ()
   );
 
   fv_compare_env compare_env (

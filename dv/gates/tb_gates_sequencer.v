@@ -7,7 +7,7 @@ module tb_gates_sequencer;
 
   localparam integer RESET_CYCLES = 4;
   localparam integer IDLE_CYCLES = 64;
-  localparam integer CONTROL_W = 52;
+  localparam integer CONTROL_W = 56;
 
   reg                             clk;
   reg                             rst_n;
@@ -73,6 +73,7 @@ module tb_gates_sequencer;
   wire                            coef_commit;
   wire                            coef_restore;
   wire [         `SBD_CHAINS-1:0] init_done;
+  wire [         `SBD_CHAINS-1:0] shadow_drop;
 
   sbd_sequencer dut (
       .clk             (clk),
@@ -137,7 +138,8 @@ module tb_gates_sequencer;
       .commit_beat     (commit_beat),
       .coef_commit     (coef_commit),
       .coef_restore    (coef_restore),
-      .init_done       (init_done)
+      .init_done       (init_done),
+      .shadow_drop     (shadow_drop)
   );
 
   // Outputs that steer another block or the host
@@ -170,7 +172,8 @@ module tb_gates_sequencer;
     commit_req,
     coef_commit,
     coef_restore,
-    init_done
+    init_done,
+    shadow_drop
   };
 
   always #1.526 clk = !clk;

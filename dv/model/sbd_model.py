@@ -570,7 +570,9 @@ class _Segment:
                         shift_change = (new ^ old) & 0x70
                         if shift_change and not (old & new & 1):
                             ok = False
-                        elif (old & 1) and not (new & 1) and not r["loaded"][active(chain, C)]:
+                        elif (old & 1) and not (new & 1) and not (
+                                r["loaded"][active(chain, C)]
+                                and (r["loaded"][1 - active(chain, C)] or not pending(chain, C))):
                             ok = False
                         else:
                             r["act"] = new
@@ -605,7 +607,8 @@ class _Segment:
                     rdata = 0
                     if write and strb == 0xF:
                         lane = data & 3
-                        if pending(chain, C) or lane == 3:
+                        shadow_loaded = r["loaded"][1 - active(chain, C)]
+                        if pending(chain, C) or lane == 3 or not (r["act"] & 1 or shadow_loaded):
                             ok = False
                         else:
                             ahead = (r["commit_beat"] - (C + 1)) & MAX32

@@ -205,7 +205,8 @@ class Soak:
             point, lane = now + 50, 3
         self.write(chain_reg(chain, "COMMIT_BEAT"), point & MAX32)
         cycle = self.now
-        refused = lane == 3 or state.pending(cycle)
+        shadow_loaded = state.loaded[1 - state.bank(cycle)]
+        refused = lane == 3 or state.pending(cycle) or not (state.act & 1 or shadow_loaded)
         self.write(chain_reg(chain, "COMMIT"), lane, refused=refused)
         if not refused:
             state.bank(cycle)
@@ -223,7 +224,9 @@ class Soak:
         choice = self.pick(("set", "clear", "clear", "shift", "taps"))
         if choice == "clear" and chain != self.bounded and state.known.all():
             now = self.now
-            accepted = not state.act & 1 or state.loaded[state.bank(now)]
+            bank = state.bank(now)
+            accepted = not state.act & 1 or state.loaded[bank] and (
+                state.loaded[1 - bank] or not state.pending(now))
             self.write(chain_reg(chain, "ACT_CTRL"), shift, refused=not accepted)
             if accepted:
                 state.act = shift

@@ -732,7 +732,8 @@ def check_verify_case(groups, check, folder):
         # counts and the chain is marked skipped
         check_outcome(check, tag, regs, VERIFY_CHAIN, lc.ITER_DONE | lc.ROLLBACK | lc.SKIPPED,
                       {"lowpwr": DEFAULT_TRIES}, iter_cycles=None, skipped=True)
-        check(f"{tag}/bank_restored", regs["act_status"] & 0xF == 0xD,
+        # Bank 1 in use and loaded, bank 0 holding the dropped tables
+        check(f"{tag}/bank_restored", regs["act_status"] & 0xF == 0x9,
               f"ACT_STATUS {regs['act_status']:x}")
         lc.check_coefficients(check, f"{tag}/coefficients", group["words"][lc.MEM_CURRENT],
                               verify_coefficients())

@@ -68,9 +68,13 @@ def check_final(check, tag, group, window, chain, old):
     status = regs["status"]
     check(f"{tag}/idle", status & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP) == 0,
           f"SEQ_STATUS {status:08x}")
+    # A rolled-back iteration leaves its tables in the shadow bank, marked not loaded
     act = regs["act_status"]
-    check(f"{tag}/banks_loaded", act & (ACT_LOADED | ACT_PENDING) == ACT_LOADED,
-          f"ACT_STATUS {act:x}")
+    want = ACT_LOADED
+    if bits & H.SBD_IRQ_ROLLBACK:
+        want = H.SBD_ACT_STATUS_LOADED0 << (act & H.SBD_ACT_STATUS_BANK)
+    check(f"{tag}/banks_loaded", act & (ACT_LOADED | ACT_PENDING) == want,
+          f"ACT_STATUS {act:x}, want loaded bits {want:x}")
 
     current = lc.coefficient_values(words[lc.MEM_CURRENT])
     previous = lc.coefficient_values(words[lc.MEM_PREVIOUS])
@@ -541,6 +545,10 @@ def check_power_edge(script):
 BYPASS_CHAIN = 2
 BYPASS_SEED = 88
 BYPASS_CAPTURES = 32
+# Step that sets bypass (None before the start, 0 never) and step that clears it
+BYPASS_RUNS = (("judged", 0, 0), ("bypassed", H.SBD_STEP_CORRELATE, 0),
+               ("main_bypassed", None, H.SBD_STEP_GENERATE),
+               ("after_bypassed", H.SBD_STEP_VERIFY_AFTER, 0))
 
 
 def bypass_coefficients():
@@ -576,13 +584,17 @@ def bypass_script():
     lc.write_coefficients(script, chain, wrong)
     script.write(H.SBD_REG_MU, 0)
 
-    # Judged in traffic first, then with bypass set from correlate on
-    for tag, bypass in (("judged", False), ("bypassed", True)):
-        start_single(script, chain)
-        if bypass:
-            wait_step(script, tag, H.SBD_STEP_CORRELATE, "at_correlate")
+    # Judged in traffic first, then with bypass set from correlate on, in the
+    # main capture alone, and from verify after on
+    for tag, set_at, clear_at in BYPASS_RUNS:
+        if set_at is None:
             script.write(chain_reg(chain, "ACT_CTRL"), H.SBD_ACT_CTRL_BYPASS)
-        finish(script, tag)
+        start_single(script, chain)
+        for step, value in ((set_at, H.SBD_ACT_CTRL_BYPASS), (clear_at, 0)):
+            if step:
+                wait_step(script, tag, step, f"at_{step}")
+                script.write(chain_reg(chain, "ACT_CTRL"), value)
+        li.finish(script, tag, chain)
         script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
         lc.read_memory(script, chain, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
         script.write(chain_reg(chain, "ACT_CTRL"), 0)
@@ -594,11 +606,133 @@ def check_bypass(groups, check, windows):
     good, wrong = bypass_coefficients()
 
     check_model_worse(check, BYPASS_CHAIN)
-    for tag in ("judged", "bypassed"):
+
+    # Every try of a verify capture in bypass sees bypassed beats and is
+    # discarded under the TDD rule, so the iteration rolls back and skips.
+    # Bypass in the main capture alone changes nothing.
+    rolled = H.SBD_IRQ_ITER_DONE | H.SBD_IRQ_ROLLBACK
+    skipped = (rolled | H.SBD_IRQ_SKIPPED, {"tdd": li.DEFAULT_TRIES}, 1 << BYPASS_CHAIN)
+    outcomes = {"judged": (rolled, {}, 0), "bypassed": skipped,
+                "main_bypassed": (rolled, {}, 0), "after_bypassed": skipped}
+    for tag, (want, discards, skipped) in outcomes.items():
         regs = groups[tag]["regs"]
         bits = regs["irq"] & li.ENGINE
-        check(f"{tag}/rollback", bits == H.SBD_IRQ_ITER_DONE | H.SBD_IRQ_ROLLBACK, li.names(bits))
+        check(f"{tag}/rollback", bits == want, f"got {li.names(bits)}, want {li.names(want)}")
+        li.check_discards(check, tag, regs, discards)
+        li.check_idle(check, tag, regs, skipped)
+        current = lc.coefficient_values(groups[tag]["words"][lc.MEM_CURRENT])
+        check(f"{tag}/coefficients", np.array_equal(current, wrong),
+              lc.first_difference(current, wrong))
         lcon.check_dac(check, tag, windows.get(tag), BYPASS_CHAIN, good, wrong)
+
+
+# Shadow bank after a stop in generate and after a rollback
+
+SHADOW_CHAIN = 2
+# Far enough ahead that the commit is still pending when the case ends
+FAR_POINT = 0x40000000
+PENDING_TIMEOUT = 4000
+
+
+def shadow_script():
+    chain = SHADOW_CHAIN
+    good, wrong = bypass_coefficients()
+    status = chain_reg(chain, "ACT_STATUS")
+    ctrl = chain_reg(chain, "ACT_CTRL")
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, good)
+    lc.write_coefficients(script, chain, wrong)
+    script.write(H.SBD_REG_MU, 0)
+
+    # Stop in generate, then a software commit of the dropped bank
+    tag = "stopped"
+    start_single(script, chain)
+    wait_step(script, tag, H.SBD_STEP_GENERATE, "at_generate")
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "stopping"))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=(tag, "idle"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+    script.read(status, label=(tag, "act_status"))
+    script.write(chain_reg(chain, "COMMIT_BEAT"), 0)
+    script.write(chain_reg(chain, "COMMIT"), 0, err=True)
+    script.read(status, label=(tag, "act_refused"))
+    lcon.settle_and_dump(script, tag, chain)
+
+    # Good tables into the shadow bank again
+    loop.load_tables(script, chain, *lc.chain_tables(good, lc.RESET_TAPS, 0))
+    script.read(status, label=(tag, "act_reloaded"))
+
+    # Rolled back by the verify
+    tag = "rollback"
+    start_single(script, chain)
+    wait_step(script, tag, H.SBD_STEP_VERIFY_AFTER, "at_verify_after")
+    script.read(status, label=(tag, "act_verify_after"))
+    li.finish(script, tag, chain)
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+    script.write(chain_reg(chain, "COMMIT"), 0, err=True)
+    script.read(status, label=(tag, "act_refused"))
+
+    # In bypass the commit is taken, and bypass then stays on
+    script.write(ctrl, H.SBD_ACT_CTRL_BYPASS)
+    script.write(chain_reg(chain, "COMMIT"), 0)
+    script.wait(status, ACT_PENDING, 0, PENDING_TIMEOUT, label=(tag, "swapped"))
+    script.read(status, label=(tag, "act_swapped"))
+    script.write(ctrl, 0, err=True)
+    script.read(ctrl, MAX32, H.SBD_ACT_CTRL_BYPASS)
+    script.write(chain_reg(chain, "COMMIT"), 0)
+    script.wait(status, ACT_PENDING, 0, PENDING_TIMEOUT, label=(tag, "back"))
+    script.read(status, label=(tag, "act_back"))
+    script.write(ctrl, 0)
+    script.read(ctrl, MAX32, 0)
+    lcon.settle_and_dump(script, tag, chain)
+
+    # Bypass cannot be cleared ahead of a swap to the dropped bank
+    tag = "ahead"
+    script.write(ctrl, H.SBD_ACT_CTRL_BYPASS)
+    script.write(chain_reg(chain, "COMMIT_BEAT"), FAR_POINT)
+    script.write(chain_reg(chain, "COMMIT"), 0)
+    script.read(status, label=(tag, "act_pending"))
+    script.write(ctrl, 0, err=True)
+    script.read(ctrl, MAX32, H.SBD_ACT_CTRL_BYPASS)
+    return script
+
+
+def check_shadow(groups, check, windows):
+    good, wrong = bypass_coefficients()
+    bank = H.SBD_ACT_STATUS_BANK
+    loaded0, loaded1 = H.SBD_ACT_STATUS_LOADED0, H.SBD_ACT_STATUS_LOADED1
+
+    # Bank 1 is in use after prepare_chain, and bank 0 is the shadow bank
+    want = {
+        "stopped": {"act_status": bank | loaded1, "act_refused": bank | loaded1,
+                    "act_reloaded": bank | loaded0 | loaded1},
+        "rollback": {"act_verify_after": loaded0 | loaded1, "act_status": bank | loaded1,
+                     "act_refused": bank | loaded1, "act_swapped": loaded1,
+                     "act_back": bank | loaded1},
+        "ahead": {"act_pending": ACT_PENDING | bank | loaded1},
+    }
+    for tag, reads in want.items():
+        regs = groups[tag]["regs"]
+        for name, value in reads.items():
+            check(f"{tag}/{name}", regs[name] & 0xF == value,
+                  f"ACT_STATUS {regs[name]:x}, want {value:x}")
+
+    regs = groups["stopped"]["regs"]
+    stopping = regs["stopping"]
+    check("stopped/stop_in_generate", stopping & H.SBD_SEQ_STATUS_STOP
+          and stopping & STATUS_STEP == H.SBD_STEP_GENERATE, f"SEQ_STATUS {stopping:08x}")
+    bits = regs["irq"] & li.ENGINE
+    check("stopped/no_iter_done", not bits & H.SBD_IRQ_ITER_DONE, li.names(bits))
+
+    regs = groups["rollback"]["regs"]
+    bits = regs["irq"] & li.ENGINE
+    want_bits = H.SBD_IRQ_ITER_DONE | H.SBD_IRQ_ROLLBACK
+    check("rollback/rolled_back", bits == want_bits,
+          f"got {li.names(bits)}, want {li.names(want_bits)}")
+    for tag in ("stopped", "rollback"):
+        lcon.check_dac(check, tag, windows.get(tag), SHADOW_CHAIN, good, wrong)
 
 
 # Feedback step inside the verify capture before the commit
@@ -1006,6 +1140,7 @@ CASES = {
     "guard_first_reason": (first_reason_script, lambda script: check_first_reason,
                            lc.QUIET_RECEIVER, first_reason_stimulus),
     "guard_bypass_verify": (bypass_script, lambda script: check_bypass, lc.QUIET_RECEIVER),
+    "guard_shadow_dropped": (shadow_script, lambda script: check_shadow, lc.QUIET_RECEIVER),
     "guard_feedback_step": (feedback_step_script, check_feedback_step,
                             lc.QUIET_RECEIVER + STEP_PLUSARGS),
     "guard_commit_wait": (commit_wait_script, check_commit_wait, lc.QUIET_RECEIVER),
