@@ -555,9 +555,10 @@ capture or alignment ends the iteration with ``ROLLBACK`` and ``ITER_DONE``.
 After the commit this rolls the new tables back. Before the commit nothing
 has been swapped, so the tables in use stay and only the pending
 coefficients are dropped. A failed verify alignment does not raise
-``ALIGN_FAIL``, which belongs to the delay search of a main capture. A verify capture that is still discarded after its last try
-also marks the chain skipped, as a main capture would. It raises
-``SKIPPED`` and sets the bit of the chain in ``SEQ_STATUS[19:16]``.
+``ALIGN_FAIL``, which belongs to the delay search of a main capture. A
+verify capture that is still discarded after its last try also marks the
+chain skipped, as a main capture would. It raises ``SKIPPED`` and sets the
+bit of the chain in ``SEQ_STATUS[19:16]``.
 
 Interrupt
 ~~~~~~~~~
