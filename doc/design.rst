@@ -261,6 +261,13 @@ The gains of the tables that share a data tap are summed and clamped:
 
 ``A_m = clamp(sum of g_t over tables with m_t = m, -2^17, 2^17 - 1)``.
 
+The taps ``l_t`` and ``m_t`` of output sample ``n`` are the ones seen in the
+cycle when ``x(n)`` is at the actuator input. They travel down the actuator
+with the beat, like the shift and the bank, because the lanes use the index
+taps three cycles later and the data taps six cycles later. For example, an
+``ACT_TAPS`` write two cycles after bypass was set still leaves the unbypassed
+beats in flight on the old taps.
+
 Output
 ~~~~~~
 
@@ -319,7 +326,7 @@ engine", section Units.
            sbd_ram_1r1w    delay RAM of one stage
        sbd_actuator        three lanes with their bank, history and output
          sbd_act_bank      commit point, lane banks, table write decode
-         sbd_act_history   beat, index and control delay lines
+         sbd_act_history   beat, index, tap and control delay lines
          sbd_act_lane      index, interpolation, tap sums, products (x3)
            sbd_ram_1r1w    one table (x8)
          sbd_act_output    output register, saturation pulse, residual count

@@ -683,9 +683,11 @@ RAM contents are not reset, so both banks are marked not loaded after reset.
 Actuator control
 ~~~~~~~~~~~~~~~~
 
-Bypass and the index shift take effect for beats whose name is ``C + 1`` or
-later after a write at ``C``. A bypassed beat leaves the actuator unchanged
-after the same latency, so switching bypass never shifts the stream.
+Bypass, the index shift and the taps take effect for beats whose name is
+``C + 1`` or later after a write at ``C``, and earlier beats keep the old
+values until they leave the actuator. A bypassed beat leaves the actuator
+unchanged after the same latency, so switching bypass never shifts the
+stream.
 
 Taps and the index shift are set only in bypass, because the tables of both
 banks were built for them. An ``ACT_TAPS`` write answers ``pslverr`` when

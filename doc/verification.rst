@@ -139,14 +139,17 @@ Top-level cases
      - a pulse write in the allocation cycle to tap 0, 1, 2 or 3, the first taps
        the generator plays, of either stage
 
-Two of these fail on the present RTL and are listed as known failures. An
-``ACT_TAPS`` write two cycles after bypass is set at ``C`` changes the output of
-the unbypassed beats named ``C - 3`` to ``C``, which are still in the actuator.
-With table 0 moved to data tap 1, those beats come out one sample late. A
-shift change at the same distance is taken correctly. The interface
-specification gives the timing of bypass and the shift but not of the taps,
-so it should say whether software must wait for the actuator to drain after
-setting bypass. ``dir_commit_edges`` meets the same fault in its last step.
+An ``ACT_TAPS`` write two cycles after bypass is set at ``C`` must leave the
+unbypassed beats named ``C - 3`` to ``C``, still in the actuator, on the old
+taps. With table 0 moved to data tap 1, a design that takes the new taps
+early sends those beats out one sample late. ``dir_commit_edges`` meets the
+same write in its last step. Both cases failed before the actuator carried
+the taps with the beat and pass now. They were rerun with ``run.py --only``
+together with ``dir_act_edges``, ``dir_bypass_switch``, ``dir_bank_swap``,
+``dir_swap_taps``, ``stream_identity``, ``stream_random`` and
+``reset_actuator``, and the actuator proof was rerun. In a trial with only
+the data taps delayed and the index taps taken at the input,
+``dir_taps_in_flight`` failed, so the case covers both uses of the taps.
 
 These cases and the ``m_obs_sel`` check of ``tb_top`` were run with
 ``run.py --only``, together with ``dir_reset_traffic``, ``dir_apb_in_reset``,

@@ -19,9 +19,10 @@ module sbd_act_lane #(
     output wire [       `SBD_INDEX_W+`SBD_FRAC_W-1:0] index,
     input  wire [TAPS*(`SBD_INDEX_W+`SBD_FRAC_W)-1:0] index_window,
     input  wire                                       bank,
-    // A lane with fewer taps reads only the low bits of each tap
+    // A lane with fewer taps reads only the low bit of each tap
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                       TABLES*4-1:0] taps,
+    input  wire [              TABLES*`SBD_TAP_W-1:0] index_taps,
+    input  wire [              TABLES*`SBD_TAP_W-1:0] data_taps,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                         TABLES-1:0] tbl_wr_en,
     input  wire [              `SBD_TABLE_ADDR_W-1:0] tbl_wr_addr,
@@ -53,9 +54,8 @@ module sbd_act_lane #(
   localparam TAPSUM_W = `SBD_TAPSUM_W;
   localparam PROD_W = TAPSUM_W + SAMPLE_W;
   localparam ACC_W = PROD_W + 3;
-  localparam TAP_FIELD_W = 4;
+  localparam TAP_FIELD_W = `SBD_TAP_W;
   localparam TAP_W = $clog2(TAPS);
-  localparam INDEX_TAP_LSB = `SBD_TAP_W;
 
   localparam [INTERP_W-1:0] INTERP_HALF = 1 << (FRAC_W - 1);
   localparam signed [ACC_W-1:0] OUT_HALF = 1 << (GAIN_FRAC - 1);
@@ -132,7 +132,7 @@ module sbd_act_lane #(
   genvar table_num;
   generate
     for (table_num = 0; table_num < TABLES; table_num = table_num + 1) begin : g_table
-      wire [  TAP_W-1:0] index_tap = taps[TAP_FIELD_W*table_num+INDEX_TAP_LSB+:TAP_W];
+      wire [  TAP_W-1:0] index_tap = index_taps[TAP_FIELD_W*table_num+:TAP_W];
       wire [ENTRY_W-1:0] entry = index_window[index_tap*ENTRY_W+:ENTRY_W];
       wire [ WORD_W-1:0] word;
 
@@ -213,7 +213,7 @@ module sbd_act_lane #(
       wire signed [PART_W-1:0] term_q[0:TABLES-1];
 
       for (table_num = 0; table_num < TABLES; table_num = table_num + 1) begin : g_term
-        wire [TAP_W-1:0] data_tap = taps[TAP_FIELD_W*table_num+:TAP_W];
+        wire [TAP_W-1:0] data_tap = data_taps[TAP_FIELD_W*table_num+:TAP_W];
         wire [GT_W-1:0] gain_i = gain_i_all[table_num*GT_W+:GT_W];
         wire [GT_W-1:0] gain_q = gain_q_all[table_num*GT_W+:GT_W];
         wire signed [PART_W-1:0] wide_i = {{(PART_W - GT_W) {gain_i[GT_W-1]}}, gain_i};

@@ -1,7 +1,8 @@
 // Memory-LUT actuator of one chain, three lanes wide, with a fixed latency of
 // 11 cycles from s_data to m_data. We keep one beat of sample and index
 // history for the memory taps, pick the table bank of every lane at the input
-// from the commit point, and write new entries only into the shadow bank.
+// from the commit point, carry the taps and shift with every beat, and write
+// new entries only into the shadow bank.
 // Bypassed beats travel the same delay line, so switching bypass never shifts
 // the stream.
 `include "sbd_defs.vh"
@@ -73,6 +74,8 @@ module sbd_actuator (
   wire [BEAT_W-1:0] last_beat;
   wire last_valid;
   wire last_bypass;
+  wire [TABLES*`SBD_TAP_W-1:0] index_taps;
+  wire [TABLES*`SBD_TAP_W-1:0] data_taps;
 
   sbd_act_history u_history (
       .clk           (clk),
@@ -80,6 +83,7 @@ module sbd_actuator (
       .s_data        (s_data),
       .s_valid       (s_valid),
       .bypass        (bypass),
+      .taps          (taps),
       .resid_en      (resid_en),
       .lane_index    (lane_index),
       .prev_index    (prev_index),
@@ -88,7 +92,9 @@ module sbd_actuator (
       .power_resid_en(power_resid_en),
       .last_beat     (last_beat),
       .last_valid    (last_valid),
-      .last_bypass   (last_bypass)
+      .last_bypass   (last_bypass),
+      .index_taps    (index_taps),
+      .data_taps     (data_taps)
   );
 
   wire [2*LANES*ENTRY_W-1:0] index_beats = {lane_index, prev_index};
@@ -122,7 +128,8 @@ module sbd_actuator (
           .index        (lane_index[lane*ENTRY_W+:ENTRY_W]),
           .index_window (index_window),
           .bank         (read_bank[lane]),
-          .taps         (taps),
+          .index_taps   (index_taps),
+          .data_taps    (data_taps),
           .tbl_wr_en    (table_wr_en),
           .tbl_wr_addr  (table_wr_addr),
           .tbl_wr_data  (tbl_wr_data),
