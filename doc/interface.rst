@@ -710,8 +710,9 @@ bypass is 0. An ``ACT_CTRL`` write that changes the index shift answers
 accepted ``ACT_TAPS`` write and every accepted shift change marks both banks
 not loaded. An ``ACT_CTRL`` write that clears bypass answers ``pslverr`` while
 the active bank is not loaded, or while a commit of the chain is pending
-(``ACT_STATUS[1]``) and the shadow bank is not loaded. Setting bypass is
-always accepted.
+(``ACT_STATUS[1]``) and the bank it swaps to is not loaded. Once the swap has
+taken place that bank is the active one, although ``ACT_STATUS[1]`` stays set
+for three more cycles. Setting bypass is always accepted.
 
 Commit
 ~~~~~~

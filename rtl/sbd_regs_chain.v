@@ -118,6 +118,7 @@ module sbd_regs_chain (
   reg [LANE_W-1:0] req_lane_reg;
   reg [BANKS-1:0] loaded_reg;
   reg [BANKS-1:0] loaded_next;
+  reg target_bank_reg;
   reg [BOUND_W-1:0] bound_reg;
   reg [BOUND_SQ_W-1:0] bound_sq_reg;
   reg [DATA_W-1:0] rdata;
@@ -134,13 +135,14 @@ module sbd_regs_chain (
   wire bypass_clear = bypass_reg & ~wr_bypass;
   wire active_loaded = loaded_reg[active_bank];
   wire shadow_loaded = loaded_reg[~active_bank];
+  wire target_loaded = loaded_reg[target_bank_reg];
 
   wire ctrl_err = sel[C_CFR_CTRL] & win_change & ((|enable_reg) | (|wr_enable));
   wire stage1_err = (sel[C_CFR_THR1] | sel[C_CFR_GAIN1]) & enable_reg[STAGE1];
   wire stage2_err = (sel[C_CFR_THR2] | sel[C_CFR_GAIN2]) & enable_reg[STAGE2];
   wire taps_err = sel[C_ACT_TAPS] & (~bypass_reg | owned);
   wire shift_err = shift_change & (~(bypass_reg & wr_bypass) | owned);
-  wire bypass_err = bypass_clear & (~active_loaded | (commit_busy & ~shadow_loaded));
+  wire bypass_err = bypass_clear & (~active_loaded | (commit_busy & ~target_loaded));
   wire act_err = sel[C_ACT_CTRL] & (shift_err | bypass_err);
   wire commit_err = sel[C_COMMIT] & (commit_busy | commit_lock | (wr_lane >= LANES) |
       (~bypass_reg & ~shadow_loaded));
@@ -232,6 +234,17 @@ module sbd_regs_chain (
   end
 
   assign commit_busy = commit_pending | commit_held_reg;
+
+  // Bank a pending commit swaps to. The active bank changes three cycles
+  // before the pending flag clears, so the shadow bank alone would name the
+  // old bank in those cycles.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      target_bank_reg <= 1'b1;
+    end else if (!commit_busy) begin
+      target_bank_reg <= ~active_bank;
+    end
+  end
 
   // Commit request, counters and CFR bound
   always @(posedge clk) begin

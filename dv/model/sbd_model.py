@@ -406,6 +406,9 @@ class _Segment:
         def pending(k, cyc):
             return any(c0 + 1 <= cyc <= n + 3 for c0, n, _, _ in ch[k]["commits"])
 
+        def swap_due(k, cyc):
+            return any(c0 + 1 <= cyc <= n for c0, n, _, _ in ch[k]["commits"])
+
         def active(k, cyc):
             return sum(1 for _, n, _, _ in ch[k]["commits"] if n + 1 <= cyc) & 1
 
@@ -572,7 +575,7 @@ class _Segment:
                             ok = False
                         elif (old & 1) and not (new & 1) and not (
                                 r["loaded"][active(chain, C)]
-                                and (r["loaded"][1 - active(chain, C)] or not pending(chain, C))):
+                                and (r["loaded"][1 - active(chain, C)] or not swap_due(chain, C))):
                             ok = False
                         else:
                             r["act"] = new
