@@ -157,11 +157,13 @@ clock root, and have not been run again since.
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
 | Full-block synthesis | Not finished. The flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
 | Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so the units not in the layout table above have not been laid out yet. The units split out of the large modules were each synthesized and timed before placement (`make pnr-sta`), all with at least +480 ps of setup slack at the slow corner. The first layout of `solver_update` stopped in clock-tree synthesis with the earlier SDC, which timed the ports from the clock root: its inputs go straight to about 2,000 flops, each missed hold by the whole insertion delay, and the hold repair reached its buffer limit. The present SDC removes that cause, and the unit has not been run again. Five units (`cordic` at a 1-bit side band, `corr_lane`, `rsqrt` at `IN_W` 42, `solver_ctrl` and `solver_mac`) passed layout with the earlier SDC, which timed the ports from the clock root, and are not yet re-run. |
-| Glue logic of the containers | A container is covered by its sub-units, but its own logic is in no layout unit: the allocation and busy counters of `sbd_cfr_search` (about 3,000 cells), the pipeline registers of `sbd_chain` (233 bits), the bank arrays of `sbd_actuator`, the counters of `sbd_capture`, the phase control of `sbd_correlator`, the x delay line of `sbd_engine` (1,056 bits) and the top-level registers of `sbd_dpd`. |
 | Synthesis figures from before the layout split | The chain, solver and engine figures above were measured before the large modules were split into sub-modules for layout. The logic and its registers are unchanged, but the hierarchy is not, and these three have not been synthesized again. |
 | Formal depth | The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
-| Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (a random gate change in the register block was not caught by `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. |
-| Outputs gated by the reset input | `s_axis_tx_tready`, `m_dac_valid`, `m_dac_data`, `s_apb_pready` and `irq` are ANDed with `rst_n`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
+| Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. |
+| Outputs gated by the reset input | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
+| Feedback transient during a verify | A gain step of the observation path inside the verify capture before the commit raises `E_old`, so tables the model finds 3.6 times worse can pass the verify and reach the output (`loop_guard_feedback_step`, a known failure). The verify assumes the feedback gain is steady across both captures, and the adaptation description has no rule that detects a step. |
+| Engine held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the engine in its commit step until the point passes (about 6.5 s), and a stop takes effect only at the end of that step. |
+| CFR window change after a disable | The interface specification allows a window change two cycles after both stages are disabled and gives the 40-cycle settling rule for thresholds and gains only. The reference model treats a window change during a search as undefined, so no case checks it. |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 776 beats. |
 | Solver readback paths | The solver's vector and solution read ports are combinational (a 24-way select, a shift and a rounding add), and they are the solver's worst path before placement (+226 ps with the port budgets). After a pivot failure `x0` reads zero, but the `dc` items hold partial data. |
 | Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. |
