@@ -138,6 +138,14 @@ Top-level cases
    * - ``dir_pulse_alloc_write``
      - a pulse write in the allocation cycle to tap 0, 1, 2 or 3, the first taps
        the generator plays, of either stage
+   * - ``dir_shadow_refusals``
+     - after a reset that keeps known tables in both banks, bank 1 alone is
+       loaded and committed. With bypass clear a ``COMMIT`` is refused and
+       changes nothing, and one table write into bank 0 lets the next one
+       through. A ``COMMIT`` to the unloaded bank is taken in bypass, and
+       clearing bypass is then refused until the swap. With one entry loaded
+       before the same ``COMMIT`` the clear is taken. Every chain's output is
+       matched with the actuator reference of its swaps and bypass changes
 
 An ``ACT_TAPS`` write two cycles after bypass is set at ``C`` must leave the
 unbypassed beats named ``C - 3`` to ``C``, still in the actuator, on the old
@@ -726,7 +734,40 @@ otherwise. The whole set takes about five minutes of simulation.
      - the same tables must be rolled back when a -10 dB feedback step of
        200 cycles falls inside the verify capture before the commit
 
-One of these cases fails on the present RTL and is listed as a known
+``dv/tests/loop_bypass_edge.py`` places bypass exactly at the edges of the
+verify capture before the commit, with ``MU`` at zero, ``REFINE`` at zero and
+one try. A calibration run without bypass reads the verify buffer after a
+stop in commit and finds the name ``N0`` of its first beat from the model
+drive. Each case then repeats that run with one ``ACT_CTRL`` write at an
+exact cycle and checks from its own buffer that the capture still starts at
+``N0``. Each case is its own suite (``loop_`` and the case name) and takes
+about half a minute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``bypass_edge_set_last``
+     - bypass set at ``N0 + 774``, so only the last captured beat is
+       bypassed. The capture is discarded under the TDD reason, and with one
+       try the iteration ends in ``ITER_DONE``, ``ROLLBACK`` and ``SKIPPED``
+       with the shadow bank not loaded (``ACT_STATUS`` 0x9)
+   * - ``bypass_edge_set_after``
+     - bypass set at ``N0 + 775``, one cycle later. No captured beat is
+       bypassed, the capture is judged and the engine reaches commit with no
+       discard
+   * - ``bypass_edge_clear_first``
+     - bypass set in correlate and cleared at ``N0 - 1``, so the first
+       captured beat is the first one not bypassed. The capture is judged
+   * - ``bypass_edge_clear_late``
+     - bypass cleared at ``N0``, so the first captured beat is still
+       bypassed. Discarded and rolled back as in ``bypass_edge_set_last``
+
+In every one the coefficients are unchanged and the DAC output matches the
+tables in use once bypass is clear. The four cases pass on the present RTL.
+
+One of the guard cases fails on the present RTL and is listed as a known
 failure. ``guard_feedback_step`` shows that the verify rule can keep bad
 tables when a feedback step inflates ``E_old``. Nothing in the adaptation
 description prevents it, so it stays a known limitation.
@@ -777,6 +818,16 @@ resets of 1 to 8 cycles.
        under the bound check
    * - ``soak_traffic_7741``
      - as above with resets, chain 1 under the bound check
+
+Every seed also steers one chain, near the start and then at random, into
+the two refusals of a shadow bank that is not loaded. A taps write in bypass
+unloads both banks, one bank is loaded and committed and bypass is cleared,
+so a ``COMMIT`` is refused. Bypass is then set, a ``COMMIT`` to the unloaded
+bank is taken, and clearing bypass while it is pending is refused. The
+generator counts every write it expects to be refused for this reason alone,
+wherever it comes from. The case fails when the model takes one of them or
+when either count is zero, and the counts are written to ``meta.txt`` of the
+case. The closed-loop soak below checks its software chains the same way.
 
 Each case takes about 60 to 80 seconds on one core with its model.
 

@@ -89,6 +89,8 @@ class Soak:
         self.bound_off = []
         self.bound_thr = None
         self.intended_errors = 0
+        # Commands refused only because the shadow bank is not loaded
+        self.shadow_refused = {"commit": [], "bypass_clear": []}
 
     # Commands
 
@@ -98,10 +100,12 @@ class Soak:
         free = getattr(self.program, "next_free", None)
         return (free() if free else self.program.cycle) - self.segment
 
-    def write(self, addr, data, strb=None, refused=False):
+    def write(self, addr, data, strb=None, refused=False, shadow=None):
         self.intended_errors += refused
         cycle = self.now
         self.program.write(addr, data, strb)
+        if shadow:
+            self.shadow_refused[shadow].append(self.program.cmds[-1])
         return cycle
 
     def read(self, addr):
@@ -188,13 +192,17 @@ class Soak:
         self.read(chain_reg(chain, "ACT_STATUS"))
 
     def act_commit(self, chain):
-        state = self.chains[chain]
         kind = self.pick(("near", "near", "near", "late", "wrapped", "far", "lane3"))
         if kind == "far" and (chain == self.bounded or not self.resets or not self.chance(0.3)):
             kind = "near"
+        self.act_commit_kind(chain, kind)
+
+    def act_commit_kind(self, chain, kind, least=0, patch=True):
+        state = self.chains[chain]
         now = self.now + 2
         if kind == "near":
-            point, lane = now + 1 + int(self.rng.integers(0, 400)), int(self.rng.integers(0, 3))
+            point = now + 1 + least + int(self.rng.integers(0, 400 - least))
+            lane = int(self.rng.integers(0, 3))
         elif kind == "late":
             point, lane = now - int(self.rng.integers(0, 3000)), int(self.rng.integers(0, 3))
         elif kind == "wrapped":
@@ -206,8 +214,11 @@ class Soak:
         self.write(chain_reg(chain, "COMMIT_BEAT"), point & MAX32)
         cycle = self.now
         shadow_loaded = state.loaded[1 - state.bank(cycle)]
-        refused = lane == 3 or state.pending(cycle) or not (state.act & 1 or shadow_loaded)
-        self.write(chain_reg(chain, "COMMIT"), lane, refused=refused)
+        other = lane == 3 or state.pending(cycle)
+        unloaded = not (state.act & 1 or shadow_loaded)
+        refused = other or unloaded
+        self.write(chain_reg(chain, "COMMIT"), lane, refused=refused,
+                   shadow="commit" if unloaded and not other else None)
         if not refused:
             state.bank(cycle)
             ahead = (point - (cycle + 1)) & MAX32
@@ -215,19 +226,23 @@ class Soak:
             state.flip_at = name + 1
             state.pending_until = name + 3
         self.read(chain_reg(chain, "ACT_STATUS"))
-        if self.chance(0.3):
+        if patch and self.chance(0.3):
             self.act_table_patch(chain)
 
     def act_bypass(self, chain):
+        self.act_bypass_kind(chain, self.pick(("set", "clear", "clear", "shift", "taps")))
+
+    def act_bypass_kind(self, chain, choice):
         state = self.chains[chain]
         shift = state.act & H.SBD_ACT_CTRL_SHIFT_MASK
-        choice = self.pick(("set", "clear", "clear", "shift", "taps"))
         if choice == "clear" and chain != self.bounded and state.known.all():
             now = self.now
             bank = state.bank(now)
             accepted = not state.act & 1 or state.loaded[bank] and (
                 state.loaded[1 - bank] or not state.pending(now))
-            self.write(chain_reg(chain, "ACT_CTRL"), shift, refused=not accepted)
+            shadow = state.act & 1 and state.loaded[bank] and not accepted
+            self.write(chain_reg(chain, "ACT_CTRL"), shift, refused=not accepted,
+                       shadow="bypass_clear" if shadow else None)
             if accepted:
                 state.act = shift
         elif choice == "shift":
@@ -252,6 +267,50 @@ class Soak:
             state.act = shift | 1
         self.read(chain_reg(chain, "ACT_CTRL"))
         self.read(chain_reg(chain, "ACT_STATUS"))
+
+    def act_shadow(self, chain):
+        """Bypass cleared over a bank that is the only one loaded, then both new refusals.
+
+        A taps write in bypass unloads both banks, and one bank is loaded and
+        committed. With bypass clear a COMMIT is refused, and with bypass set
+        again a COMMIT is taken, during which clearing bypass is refused.
+        """
+        state = self.chains[chain]
+        if chain == self.bounded or not state.known.all():
+            return
+        self.program.at(self.segment + state.pending_until + 1)
+        shift = state.act & H.SBD_ACT_CTRL_SHIFT_MASK
+        self.write(chain_reg(chain, "ACT_CTRL"), shift | 1)
+        state.act = shift | 1
+        self.write(chain_reg(chain, "ACT_TAPS"), int(self.rng.integers(0, 1 << 32)))
+        state.loaded = [False, False]
+        self.load_bank(chain)
+        self.act_commit_now(chain)
+        self.program.at(self.segment + state.pending_until + 1)
+        self.write(chain_reg(chain, "ACT_CTRL"), shift)
+        state.act = shift
+        self.act_commit_kind(chain, "near", patch=False)
+        self.write(chain_reg(chain, "ACT_CTRL"), shift | 1)
+        state.act = shift | 1
+        self.act_commit_kind(chain, "near", least=60, patch=False)
+        self.act_bypass_kind(chain, "clear")
+
+    def shadow_check(self, answer):
+        """Model answers of the refusals above, and their count, or an AssertionError."""
+        counts = {}
+        for kind, commands in self.shadow_refused.items():
+            answers = [answer(id(command)) for command in commands]
+            # A reset of the closed-loop soak can drop commands placed after it
+            answers = [a for a in answers if a is not None]
+            taken = sum(1 for _, slverr in answers if not slverr)
+            if taken:
+                raise AssertionError(f"model takes {taken} of {len(answers)} {kind} writes "
+                                     "that a shadow bank not loaded must refuse")
+            if not answers:
+                raise AssertionError(f"no {kind} refused for a shadow bank not loaded")
+            counts[kind] = len(answers)
+        return "refused for a shadow bank not loaded: " + ", ".join(
+            f"{kind} {count}" for kind, count in counts.items())
 
     def act_cfr_enable(self, chain):
         state = self.chains[chain]
@@ -454,6 +513,9 @@ class Soak:
             for _ in range(2):
                 self.load_bank(chain)
                 self.act_commit_now(chain)
+        # Each seed meets both refusals of a shadow bank that is not loaded at least once
+        chain = next(k for k in self.software if k != self.bounded)
+        self.act_shadow(chain)
 
     def act_commit_now(self, chain):
         state = self.chains[chain]
@@ -535,7 +597,7 @@ class Soak:
         valid, data = self.traffic(cycles)
         valid[last:] = False
         bounds = [(self.bounded, self.bound_thr)] if self.bounded is not None else []
-        return valid, data, self.program.cmds, bounds
+        return valid, data, self.program.cmds, bounds, self.shadow_check
 
 
 # The two mixes, each run at two seeds: one that stays on the register rules,
@@ -543,9 +605,9 @@ class Soak:
 # the CFR searching and a chain under the bound check
 
 REGISTER_MIX = dict(table_load=2, table_patch=4, commit=6, bypass=6, cfr_enable=5, cfr_window=2,
-                    cfr_settings=5, pulse=4, counters=3, irq=4, registers=10, reset=1)
+                    cfr_settings=5, pulse=4, counters=3, irq=4, registers=10, reset=1, shadow=1)
 TRAFFIC_MIX = dict(table_load=1, table_patch=2, commit=4, bypass=4, cfr_enable=8, cfr_window=2,
-                   cfr_settings=8, pulse=3, counters=2, irq=3, registers=3)
+                   cfr_settings=8, pulse=3, counters=2, irq=3, registers=3, shadow=1)
 
 
 def soak_registers_1201():

@@ -548,6 +548,10 @@ def run_soak(binary, name, seed, epochs, engine_chains, stop_only=False):
     print(f"{name}: {verdict} ({elapsed:.0f} s)")
     check = loop.Checks()
     check("simulation", verdict.startswith("PASS"), verdict)
+    try:
+        check("shadow_refusals", True, soak.soak.shadow_check(answers.get))
+    except AssertionError as error:
+        check("shadow_refusals", False, str(error))
     found = engine_reads(folder, rows)
     check("read_log", found is not None, "" if found is not None else "reads missing")
     if found is not None:

@@ -71,7 +71,7 @@ def valid_digits(valid):
 def write_case(name, builder):
     from sbd_model import SbdModel
 
-    tvalid, tdata, cmds, bounds = builder()
+    tvalid, tdata, cmds, bounds, *checks = builder()
     tvalid = np.asarray(tvalid, dtype=bool)
     tdata = np.asarray(tdata, dtype=np.int64)
     cycles = len(tvalid)
@@ -92,6 +92,9 @@ def write_case(name, builder):
 
     result = SbdModel().run(tvalid, tdata, model_cmds)
     answers = iter(zip(model_cmds, masks, result["apb"]))
+    modelled = iter(result["apb"])
+    by_command = {id(c): next(modelled) for c in cmds if c[0] != "WRST"}
+    notes = [check(by_command.get) for check in checks]
 
     folder = os.path.join(CASES, name)
     os.makedirs(folder, exist_ok=True)
@@ -136,6 +139,8 @@ def write_case(name, builder):
         handle.write(f"seed {case_seed(name)}\n")
         if builder.__doc__:
             handle.write(f"# {builder.__doc__.strip()}\n")
+        for note in notes:
+            handle.write(f"# {note}\n")
 
 
 def generate(item):
@@ -289,6 +294,11 @@ GUARD_CASES = ("commit_steps", "commit_pending", "commit_lead", "commit_wait", "
                "shadow_dropped", "feedback_step")
 SUITES.update({f"loop_guard_{name}": [sys.executable, "dv/tests/loop_guard.py", "--only",
                                       f"guard_{name}"] for name in GUARD_CASES})
+
+# Each bypass edge repeats the calibration run, so it can be listed as a known failure alone
+SUITES.update({f"loop_bypass_edge_{name}": [sys.executable, "dv/tests/loop_bypass_edge.py",
+                                            "--only", f"bypass_edge_{name}"]
+               for name in ("set_last", "set_after", "clear_first", "clear_late")})
 
 
 def run_suite(item):
