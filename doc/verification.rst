@@ -828,6 +828,11 @@ generator counts every write it expects to be refused for this reason alone,
 wherever it comes from. The case fails when the model takes one of them or
 when either count is zero, and the counts are written to ``meta.txt`` of the
 case. The closed-loop soak below checks its software chains the same way.
+The top-level soak cases counted 17 and 17 such refusals of a ``COMMIT`` and
+of a bypass clear (``soak_registers_1201``) and 26 and 25
+(``soak_traffic_2719``), and all four pass with the new action. The
+closed-loop soak counted 23 and 23 (``soak_loop_3308``) and 59 and 57
+(``soak_loop_6007``), and both pass.
 
 Each case takes about 60 to 80 seconds on one core with its model.
 
@@ -883,6 +888,11 @@ single-beat holes, so about one capture in five is discarded.
    * - ``soak_loop_6007``
      - five epochs of the stopped and reset kinds on chains 1 and 2, chains 0
        and 3 in software
+
+Note that the software ``COMMIT`` on an engine chain is always expected to
+be taken. After an epoch that ends without keeping its tables, with bypass
+clear, the interface specification refuses it, so such a seed would fail
+for a reason of the generator.
 
 Each is its own ``run.py`` suite (``loop_soak_3308``, ``loop_soak_6007``)
 and takes about 100 seconds of simulation and 55 seconds of model. Pulse

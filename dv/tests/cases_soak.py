@@ -278,6 +278,9 @@ class Soak:
         state = self.chains[chain]
         if chain == self.bounded or not state.known.all():
             return
+        # A far commit would hold the chain for the rest of the case
+        if state.pending(self.now) and state.pending_until - self.now > 4000:
+            return
         self.program.at(self.segment + state.pending_until + 1)
         shift = state.act & H.SBD_ACT_CTRL_SHIFT_MASK
         self.write(chain_reg(chain, "ACT_CTRL"), shift | 1)
