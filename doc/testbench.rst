@@ -41,9 +41,10 @@ Case folder
    * - ``stim0.hex`` to ``stim3.hex``
      - ``tb_loop``
      - one stimulus period per chain, played in a loop from cycle 0
-   * - ``reads.txt``, ``dump.txt``
+   * - ``reads.txt``, ``answers.txt``, ``dump.txt``
      - ``tb_loop``
-     - written by the bench: every read and finished wait, and the dump windows
+     - written by the bench: every read and finished wait, the answer of every ``WANY``
+       write, and the dump windows
 
 Commands
 ~~~~~~~~
@@ -79,6 +80,10 @@ Addresses and data are hexadecimal, cycles and lengths decimal.
      - both
      - write held in reset, setup phase in ``cycle - 1`` and ``psel`` and ``penable`` high for
        ``length`` cycles from ``cycle``, all inside a reset, with ``pready`` low throughout
+   * - ``WANY cycle addr data strb``
+     - ``tb_loop``
+     - write whose ``pslverr`` is logged to ``answers.txt`` and not compared, for an answer
+       that the script cannot know in advance and that the case checks afterwards
    * - ``DUMP cycle length chains``
      - ``tb_loop``
      - log the DAC beat and the PA outputs of the chains in the mask for ``length`` cycles

@@ -831,8 +831,9 @@ case. The closed-loop soak below checks its software chains the same way.
 The top-level soak cases counted 17 and 17 such refusals of a ``COMMIT`` and
 of a bypass clear (``soak_registers_1201``) and 26 and 25
 (``soak_traffic_2719``), and all four pass with the new action. The
-closed-loop soak counted 23 and 23 (``soak_loop_3308``) and 59 and 57
-(``soak_loop_6007``), and both pass.
+closed-loop soak counted 23 and 23 (``soak_loop_3308``), 59 and 57
+(``soak_loop_6007``), 33 and 34 (``soak_loop_1065``) and 23 and 22
+(``soak_loop_2068``) on its software chains, and all four pass.
 
 Each case takes about 60 to 80 seconds on one core with its model.
 
@@ -852,6 +853,21 @@ epochs start with a software commit on the engine chain whose point lies up
 to 400 beats ahead, so the operation starts with a commit pending, and one
 in five sets bypass on an engine chain while the operation runs. Some epochs
 end with a short reset, after which the engine chains are set up again.
+
+Whether that commit is taken depends on how the last iteration on the chain
+ended, which the script cannot know in advance. The bench therefore logs
+its answer (``WANY``) instead of comparing it, and the script reads
+``SEQ_STATUS``, ``ACT_CTRL`` and ``ACT_STATUS`` just before it and
+``ACT_STATUS`` just after. The check expects ``pslverr`` exactly when a
+commit is pending or when bypass is 0 and the shadow bank is not loaded,
+and it fails when the engine is not idle, because the answer is then
+undecided. A commit must leave both loaded flags as they were, and a taken
+commit must read as pending in the next access. In the first epoch after the
+setup or a reset, ``ACT_STATUS`` must read 0xC with bypass clear, because the
+setup loads and commits both banks. After an iteration that ended without
+keeping its tables (a stop after generate, a rollback, a discarded verify),
+``ACT_STATUS`` reads 0x4 or 0x9 when both banks were loaded before, and with
+bypass clear the commit is refused.
 
 There is no wait in the script, so every command runs at the cycle the
 generator gave it. The transmit model therefore predicts every read and
@@ -888,14 +904,40 @@ single-beat holes, so about one capture in five is discarded.
    * - ``soak_loop_6007``
      - five epochs of the stopped and reset kinds on chains 1 and 2, chains 0
        and 3 in software
+   * - ``soak_loop_1065``
+     - five epochs of every kind on chain 3, chains 0 to 2 in software
+   * - ``soak_loop_2068``
+     - five epochs of the stopped and reset kinds on chains 0 and 3, chains 1
+       and 2 in software
 
-Note that the software ``COMMIT`` on an engine chain is always expected to
-be taken. After an epoch that ends without keeping its tables, with bypass
-clear, the interface specification refuses it, so such a seed would fail
-for a reason of the generator.
+The last two seeds were chosen because they meet the refused commit on an
+engine chain, and each requires at least one, so a change of the generator
+that loses it fails the case. The commits on engine chains were answered as
+follows.
 
-Each is its own ``run.py`` suite (``loop_soak_3308``, ``loop_soak_6007``)
-and takes about 100 seconds of simulation and 55 seconds of model. Pulse
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Commits
+     - Refused
+   * - ``soak_loop_3308``
+     - 2
+     - 0
+   * - ``soak_loop_6007``
+     - 1
+     - 0
+   * - ``soak_loop_1065``
+     - 2
+     - 1 (``ACT_STATUS`` 0x4)
+   * - ``soak_loop_2068``
+     - 3
+     - 2 (``ACT_STATUS`` 0x4)
+
+Every refusal and every taken commit matched the rule, and all four cases
+pass. Each is its own ``run.py`` suite (``loop_soak_3308``,
+``loop_soak_6007``, ``loop_soak_1065``, ``loop_soak_2068``) and takes about
+50 to 85 seconds of simulation and 55 seconds of model. Pulse
 edits are left to the top-level soak, because every pulse version costs the
 model a pass over the whole segment.
 

@@ -25,6 +25,7 @@
     logic [31:0] mask;
     logic [3:0]  strb;
     logic        slverr;
+    logic        any_answer;
     logic        not_equal;
     int          length;
   } command_t;
@@ -100,6 +101,7 @@
   int                 dump_until;
   logic  [CHAINS-1:0] dump_chains;
   int                 reads_fd;
+  int                 answers_fd;
   int                 dump_fd;
 
   // CFR bound check
@@ -235,6 +237,11 @@
                           command.data, command.length);
         if (command.length <= 0) count = 0;
         command.kind = KIND_WAIT;
+      end else if (script_commands && kind == "WANY") begin
+        count = $sscanf(line, "WANY %d %h %h %h", command.cycle, command.addr, command.data,
+                        command.strb) + 1;
+        command.kind = KIND_WRITE;
+        command.any_answer = 1'b1;
       end else if (script_commands && kind == "DUMP") begin
         count = $sscanf(line, "DUMP %d %d %h", command.cycle, command.length, command.mask) + 2;
         if (command.length <= 0) count = 0;
@@ -377,7 +384,10 @@
 
     next_command++;
     kind_text = command.kind == KIND_WRITE ? "write" : "read";
-    if (s_apb_pslverr !== command.slverr)
+    if (command.any_answer) begin
+      if (answers_fd == 0) fail_now("WANY without answers.txt");
+      $fwrite(answers_fd, "%0d %0d %h %0d\n", cycle, command.cycle, command.addr, s_apb_pslverr);
+    end else if (s_apb_pslverr !== command.slverr)
       mismatch(cycle, $sformatf("%s %h pslverr exp %0d obs %0d", kind_text, command.addr,
                                 command.slverr, s_apb_pslverr));
     if (command.kind == KIND_WRITE) begin

@@ -60,8 +60,10 @@ module tb_loop;
     for (int chain = 0; chain < CHAINS; chain++) load_stimulus(chain);
     load_commands(1'b1);
     reads_fd = $fopen({case_dir, "/reads.txt"}, "w");
+    answers_fd = $fopen({case_dir, "/answers.txt"}, "w");
     dump_fd  = $fopen({case_dir, "/dump.txt"}, "w");
-    if (reads_fd == 0 || dump_fd == 0) fail_now("cannot open reads.txt or dump.txt");
+    if (reads_fd == 0 || answers_fd == 0 || dump_fd == 0)
+      fail_now("cannot open reads.txt, answers.txt or dump.txt");
   endtask
 
   // Transmit streams, each stimulus file played in a loop from cycle 0
@@ -112,6 +114,7 @@ module tb_loop;
 
     check_bounds(cycles + offset);
     $fclose(reads_fd);
+    $fclose(answers_fd);
     $fclose(dump_fd);
     finish_case();
   end

@@ -86,6 +86,11 @@ class Engine:
         self.cmds.append(("R", cycle, addr, value, mask, err))
         self.labels.append(label)
 
+    def write_any(self, cycle, addr, data, label=None):
+        """A write whose answer the bench logs rather than compares."""
+        self.cmds.append(("WANY", cycle, addr, data & MAX32))
+        self.labels.append(label)
+
 
 class LoopSoak:
     def __init__(self, seed, epochs, engine_chains, stop_only=False):
@@ -105,6 +110,8 @@ class LoopSoak:
         self.dumps = []
         self.plan = []
         self.side_actions = []
+        self.commits = []
+        self.fresh = True
 
     def hold(self, cycle):
         self.program.held.add(cycle)
@@ -191,13 +198,23 @@ class LoopSoak:
 
         cycle, bound, tries = self.settings(start)
 
-        # A software commit on the chain, pending when the operation starts
+        # A software commit on the chain, pending when the operation starts. Whether
+        # it is taken depends on how the last iteration ended, which the script cannot
+        # know, so the bench logs the answer and check_commits judges it from the reads.
         if self.side.random() < 0.5:
             ahead = int(self.side.integers(0, 400))
-            point = cycle + 2 - self.soak.segment + 1 + ahead
-            e.write(self.hold(cycle), chain_reg(chain, "COMMIT_BEAT"), point)
-            e.write(self.hold(cycle + 2), chain_reg(chain, "COMMIT"), int(self.side.integers(0, 3)))
+            commit = cycle + 8
+            point = commit - self.soak.segment + 1 + ahead
+            e.read(self.hold(cycle), H.SBD_REG_SEQ_STATUS, label=(tag, "commit_engine"))
+            e.read(self.hold(cycle + 2), chain_reg(chain, "ACT_CTRL"), label=(tag, "commit_control"))
+            e.read(self.hold(cycle + 4), chain_reg(chain, "ACT_STATUS"), label=(tag, "commit_before"))
+            e.write(self.hold(cycle + 6), chain_reg(chain, "COMMIT_BEAT"), point)
+            e.write_any(self.hold(commit), chain_reg(chain, "COMMIT"), int(self.side.integers(0, 3)),
+                        label=(tag, "commit"))
+            e.read(self.hold(cycle + 10), chain_reg(chain, "ACT_STATUS"), label=(tag, "commit_after"))
             self.side_actions.append((tag, "commit", ahead))
+            self.commits.append(dict(tag=tag, chain=chain, fresh=self.fresh))
+            cycle += 8
         cycle += 4
         e.write(self.hold(cycle), H.SBD_REG_IRQ_STATUS, li.ENGINE)
         e.read(self.hold(cycle + 2), H.SBD_REG_SEQ_STATUS, STATUS_IDLE, 0, label=(tag, "before"))
@@ -278,6 +295,7 @@ class LoopSoak:
             at = reset if reset is not None else self.program.cycle + 4
             self.program.at(at + 2)
             return self.reset(at, tag)
+        self.fresh = False
         return max(self.program.cycle, end) + 4
 
     def free_cycle(self, cycle):
@@ -312,6 +330,7 @@ class LoopSoak:
             self.soak.write(chain_reg(chain, "CFR_CTRL"), (loop.CFR_WINDOW - 1) << 4)
             self.soak.write(chain_reg(chain, "CFR_CTRL"), (loop.CFR_WINDOW - 1) << 4 | 3)
             self.prepare_engine_chain(chain)
+        self.fresh = True
         return self.program.cycle + 4
 
     def build(self):
@@ -409,6 +428,8 @@ def script_text(rows, answers, software):
                     rdata, mask = 0, 0
                 lines.append(f"R {cycle} {command[2]:04x} {int(rdata) & MAX32:08x} {mask:08x} "
                              f"{int(slverr)}")
+        elif kind == "WANY":
+            lines.append(f"WANY {cycle} {command[2]:04x} {command[3]:08x} f")
         elif kind == "W":
             lines.append(f"W {cycle} {command[2]:04x} {command[3]:08x} f {int(command[4])}")
         else:
@@ -479,6 +500,76 @@ def check_epochs(soak, found, check):
             check(f"{tag}/iter_cycles", 0 < cycles <= plan["bound"], f"ITER_CYCLES {cycles}")
 
 
+def read_answers(folder, rows):
+    """Logged answers of the WANY writes by label, or None when the log does not match."""
+    wanted = [row for row in rows if row[2][0] == "WANY"]
+    path = os.path.join(folder, "answers.txt")
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        logged = [line.split() for line in handle if line.strip()]
+    if len(logged) != len(wanted):
+        return None
+    found = {}
+    for (cycle, _, command, _, label), fields in zip(wanted, logged):
+        if len(fields) != 4 or int(fields[1]) != cycle or int(fields[2], 16) != command[2]:
+            return None
+        found[label] = int(fields[3])
+    return found
+
+
+def check_commits(soak, found, answers, check):
+    """The software COMMIT on an engine chain against the rule of the interface description."""
+    refused_shadow = 0
+    for commit in soak.commits:
+        tag, chain = commit["tag"], commit["chain"]
+        reads = found.get(tag, {})
+        name = f"{tag}/commit"
+        try:
+            engine = reads["commit_engine"][0][1]
+            control = reads["commit_control"][0][1]
+            before = reads["commit_before"][0][1]
+            after = reads["commit_after"][0][1]
+        except (KeyError, IndexError):
+            check(name, False, "reads around the commit missing")
+            continue
+        answer = answers.get((tag, "commit"))
+        if answer is None:
+            check(name, False, "answer missing")
+            continue
+        if engine & (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STEP_MASK):
+            check(name, False, f"engine not idle before the commit (SEQ_STATUS {engine:08x}), "
+                               "so the answer is undecided")
+            continue
+
+        bypass = control & H.SBD_ACT_CTRL_BYPASS
+        active = before & 1
+        pending = before >> 1 & 1
+        shadow_loaded = before >> (3 - active) & 1
+        unloaded = not bypass and not shadow_loaded
+        refuse = bool(pending or unloaded)
+        refused_shadow += int(unloaded and not pending)
+        text = (f"chain {chain}, ACT_CTRL {control:08x}, ACT_STATUS {before:x}, "
+                f"expected {'pslverr' if refuse else 'taken'}, observed "
+                f"{'pslverr' if answer else 'taken'}")
+        print(f"  {tag}: commit on chain {chain}, ACT_CTRL {control:x}, ACT_STATUS {before:x}, "
+              f"{'refused' if answer else 'taken'}")
+        check(name, bool(answer) == refuse, text)
+
+        # Reset clears the bank flags and the setup loads and commits both banks
+        if commit["fresh"]:
+            check(f"{tag}/commit_setup", before == 0xC and not bypass,
+                  f"ACT_STATUS {before:x}, ACT_CTRL {control:08x} after the setup of chain {chain}")
+
+        # A commit changes no bank flag, and a taken one is pending in the next access
+        check(f"{tag}/commit_flags", after & 0xC == before & 0xC,
+              f"ACT_STATUS {before:x} before, {after:x} after")
+        if not pending:
+            check(f"{tag}/commit_pending", bool(after & 2) == (not answer),
+                  f"{'refused' if answer else 'taken'}, ACT_STATUS {after:x} after")
+    return refused_shadow
+
+
 def check_dumps(soak, folder, dac, check):
     windows = loop.read_dumps(folder)
     check("dump_windows", len(windows) == len(soak.dumps) and all(w["complete"] for w in windows),
@@ -504,7 +595,7 @@ def check_dumps(soak, folder, dac, check):
             check(f"dump{begin}/chain{chain}", not len(bad), detail)
 
 
-def run_soak(binary, name, seed, epochs, engine_chains, stop_only=False):
+def run_soak(binary, name, seed, epochs, engine_chains, stop_only=False, least_refused=0):
     soak = LoopSoak(seed, epochs, engine_chains, stop_only)
     cycles = soak.build()
     rows = soak.merged()
@@ -554,6 +645,18 @@ def run_soak(binary, name, seed, epochs, engine_chains, stop_only=False):
         check("shadow_refusals", False, str(error))
     found = engine_reads(folder, rows)
     check("read_log", found is not None, "" if found is not None else "reads missing")
+    answers = read_answers(folder, rows)
+    check("answer_log", answers is not None, "" if answers is not None else "answers missing")
+    if found is not None and answers is not None:
+        try:
+            refused = check_commits(soak, found, answers, check)
+            print(f"{name}: {refused} of {len(soak.commits)} commits on engine chains refused "
+                  "for a shadow bank not loaded")
+            # A seed chosen for this refusal must keep meeting it
+            check("commit_refusals", refused >= least_refused,
+                  f"{refused} refused, at least {least_refused} wanted")
+        except lc.ANALYSIS_ERRORS as error:
+            check("commit_analysis", False, f"{type(error).__name__}: {error}")
     if found is not None:
         try:
             check_epochs(soak, found, check)
@@ -566,6 +669,9 @@ def run_soak(binary, name, seed, epochs, engine_chains, stop_only=False):
 CASES = {
     "soak_loop_3308": dict(seed=3308, epochs=5, engine_chains=(0,)),
     "soak_loop_6007": dict(seed=6007, epochs=5, engine_chains=(1, 2), stop_only=True),
+    "soak_loop_1065": dict(seed=1065, epochs=5, engine_chains=(3,), least_refused=1),
+    "soak_loop_2068": dict(seed=2068, epochs=5, engine_chains=(0, 3), stop_only=True,
+                           least_refused=1),
 }
 
 

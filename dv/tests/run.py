@@ -285,6 +285,8 @@ SUITES = {
                               "edge_verify_skip"],
     "loop_soak_3308": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_3308"],
     "loop_soak_6007": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_6007"],
+    "loop_soak_1065": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_1065"],
+    "loop_soak_2068": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_2068"],
 }
 
 # Each guard case is a suite of its own, so one can be listed as a known failure alone

@@ -99,7 +99,7 @@ OpenROAD flow and run outside CI.
 | RTL line and branch coverage | 90 % | 99.5 % lines, 98.8 % branches, 47 of 47 cover points | `make coverage` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
 | Formal proofs | every proof passes | 5 of 5, the CFR allocation checks unbounded by k-induction (depths in the verification plan) | `make formal` |
-| Random soak, four top-level and two closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
+| Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
 | One chain, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +656 ps, 676,630 cells, 90,048 um2 with 28 macros | `make synth SYN_TOP=sbd_chain` |
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +226 ps, hold +29 ps at the fast corner, 210,729 cells, 27,749 um2 | `make synth SYN_TOP=sbd_solver` |
