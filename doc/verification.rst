@@ -867,7 +867,10 @@ setup or a reset, ``ACT_STATUS`` must read 0xC with bypass clear, because the
 setup loads and commits both banks. After an iteration that ended without
 keeping its tables (a stop after generate, a rollback, a discarded verify),
 ``ACT_STATUS`` reads 0x4 or 0x9 when both banks were loaded before, and with
-bypass clear the commit is refused.
+bypass clear the commit is refused. Note that this check takes the loaded
+flags from the design's own ``ACT_STATUS``, so it shows that the answer
+follows the flags, not that the flags are right. The flags after a stop and
+a rollback are checked against the specification in ``guard_shadow_dropped``.
 
 There is no wait in the script, so every command runs at the cycle the
 generator gave it. The transmit model therefore predicts every read and
