@@ -127,6 +127,7 @@ PNR_UTIL.corr_readback   = 12
 PNR_UTIL.corr_rotate     = 12
 PNR_UTIL.top_glue        = 6
 PNR_UTIL.solver_route    = 12
+PNR_UTIL.engine_select   = 7
 PNR_UNITS      ?= $(PNR_ALL)
 # PNR_STEP=synth stops a unit after synthesis, to size it before layout
 PNR_STEP       ?= finish
