@@ -1034,10 +1034,10 @@ Results
 
 ``make gates`` passes: ``top`` (synthesized), ``regs`` (routed register
 block with the synthesized glue), ``actuator`` (synthesized) and
-``sequencer`` (routed). ``make gates-layouts`` with the first twelve units laid
-out gives 11 passed, 0 failed, and ``cfr_subtract`` not run because it is
-laid out with two generators. The three table generator units and
-``corr_tree``, laid out later, each pass ``make gates-top``.
+``sequencer`` (routed). Every unit laid out with the present RTL was run
+with ``make gates-top`` against the present RTL of the rest of the block,
+and 28 of the 29 pass. ``cfr_subtract`` is not run, because it is laid out
+with two generators and matches no instance.
 
 .. list-table::
    :header-rows: 1
@@ -1046,24 +1046,27 @@ laid out with two generators. The three table generator units and
      - Case
      - Instances with the netlist
    * - ``regs``
-     - ``dir_registers``, then ``dir_register_walk`` and ``dir_apb_in_reset`` (not run yet)
+     - ``dir_registers``, ``dir_register_walk`` and ``dir_apb_in_reset``
+     - 1
+   * - ``cfr_alpha``, ``cfr_alloc``, ``cfr_search_ctrl``, ``cfr_cancel_ctrl``, ``chain_input``
+     - ``dir_isolated_peak``
+     - 4, one per chain (``cfr_alloc`` 8, one per stage of each chain)
+   * - ``top_glue``
+     - ``dir_reset_traffic``
      - 1
    * - ``sequencer``, ``engine_regs``
      - ``control_reset_capture``
      - 1
-   * - ``cfr_alpha``
-     - ``dir_isolated_peak``
-     - 4, one per chain
-   * - ``divider``, ``stream``, ``align_ctrl``, ``corr_readback``, ``corr_schedule``, ``corr_tree``
+   * - ``divider``, ``stream``, ``align_ctrl``, ``capture_ctrl``, ``capture_rules``, ``corr_control``, ``corr_z_term``, ``corr_readback``, ``corr_schedule``, ``corr_tree``
      - ``adapt_tap_sets``
      - 1 (``stream`` also feeds the 84-bit y buffer, which keeps its RTL)
-   * - ``sqrt_rom``
+   * - ``sqrt_rom``, ``engine_select``
      - ``control_verify_discard``
      - 1
    * - ``tablegen_terms``, ``tablegen_norm``, ``tablegen_clamp``
      - ``corner_verify_discard``
      - 1
-   * - ``solver_load``
+   * - ``solver_load``, ``solver_ctrl``, ``solver_route``, ``solver_update``
      - ``adapt_solution``
      - 1
 
@@ -1077,4 +1080,4 @@ an OR, ``dir_registers`` fails at the ``ID`` read. A random gate change
 elsewhere in the register block was not caught by ``dir_registers``,
 because the case reads out only part of the block. The register block
 therefore also runs ``dir_register_walk`` and ``dir_apb_in_reset``, which read
-out every register. That run has not been made on the routed netlist yet.
+out every register, and both pass on the routed netlist.

@@ -30,9 +30,14 @@ rotation. The corner cases of the requirements (a commit during a capture,
 peak overload, singular and TDD-off captures, clipped feedback, a delay of
 255.5 samples, stops, resets and verify failures in every step) each have a
 top-level case, and constrained-random soak cases mix them at the top level
-and in the closed loop. This is not yet release 1.0: the layout of the block
-unit by unit is under way, and the known issues below list what is missing or
-below target.
+and in the closed loop. Cases written from the interface and adaptation
+specifications found four faults that let wrong data reach the output or the
+tables in use: a refused partial write stepped the pulse tap address, a taps
+change reached beats already in the actuator, a verify of a bypassed chain
+judged nothing, and tables the engine had abandoned still read as loaded.
+All four are mended, each with its case. This is not yet release 1.0: the
+layout of the block unit by unit is under way, and the known issues below
+list what is missing or below target.
 
 ## Features
 
@@ -87,7 +92,7 @@ OpenROAD flow and run outside CI.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Transmit datapath against the model | bit-exact | bit-exact, 38 top-level cases | `make test` |
+| Transmit datapath against the model | bit-exact | bit-exact, 55 top-level cases | `make test` |
 | PAPR at 0.01 % CCDF after CFR, worst chain | 7.5 dB or less | 7.49 dB | `make test` (`cfr_target_figures`) |
 | CFR-added EVM on the subcarriers, worst carrier | 2.5 % rms or less | 2.56 % (2.55 % over the whole band) | `make test` (`cfr_target_figures`) |
 | Accumulators at the top level against the model | bit-exact | bit-exact, all 16 lane rotations identical | `make test` (`adapt_checks`, `loop_control`) |
@@ -96,7 +101,7 @@ OpenROAD flow and run outside CI.
 | ACLR at the PA output without DPD | none | -30.4 to -30.8 dBc | `make test` (`loop_baseline`) |
 | ACLR after four iterations, worst chain and side | -45 dBc or better | -45.45 dBc (all chains -45.45 to -47.59 dBc) | `make test` (`loop_adapt`) |
 | One iteration in the closed loop | 250,000 cycles or less | 239,168 cycles at most | `make test` (`loop_adapt`) |
-| RTL line and branch coverage | 90 % | 99.5 % lines, 98.8 % branches, 47 of 47 cover points | `make coverage` |
+| RTL line and branch coverage | 90 % | 99.6 % lines, 99.2 % branches, 47 of 47 cover points | `make coverage` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
 | Formal proofs | every proof passes | 5 of 5, the CFR allocation checks unbounded by k-induction (depths in the verification plan) | `make formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
@@ -104,9 +109,9 @@ OpenROAD flow and run outside CI.
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +226 ps, hold +29 ps at the fast corner, 210,729 cells, 27,749 um2 | `make synth SYN_TOP=sbd_solver` |
 | Adaptation engine, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +144 ps, hold +4.5 ps at the fast corner, 1,201,956 cells, 174,355 um2 with 72 macros | `make synth SYN_TOP=sbd_engine` |
-| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 16 units pass with the present SDC (table below), the others not yet laid out | `make pnr` |
-| Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top-level glue and actuator | `make gates` |
-| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 15 of the 16 units laid out pass their case, one at a time; `cfr_subtract` is laid out at a reduced size and cannot stand in | `make gates-layouts`, `make gates-top` |
+| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 29 of the 59 units pass with the present RTL and SDC (table below), the others not yet laid out | `make pnr` |
+| Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top level and actuator | `make gates` |
+| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 28 of the 29 units laid out pass their case, one at a time; `cfr_subtract` is laid out at a reduced size and cannot stand in | `make gates-layouts`, `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
 Every port has 900 ps of the cycle outside the unit for setup and 50 ps for
@@ -114,36 +119,51 @@ hold, the reset included. Because the neighbouring units sit on the same
 clock tree, the port delays count from the clock as it reaches one of the
 unit's own flops rather than from the clock root. A module past about 40,000
 cells is laid out at a reduced size or through its sub-modules (Makefile,
-comment above `PNR_UNIT`). The units below pass with the present SDC. Slack
+comment above `PNR_UNIT`). The containers (top, chain, actuator, CFR search
+and cancellation, capture, alignment, correlator, solver, table generator and
+engine) hold only instances and wires, so every cell of the block lies in
+one of the units. The units below pass with the present RTL and SDC. Slack
 is in ps, setup at the slow corner and hold at the fast corner.
 
 | Unit | Top | Size | Cells | Area (um2) | Unrouted nets | DRC | Setup WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|
-| `regs` | `sbd_regs` | full | 17,307 | 2,132 | 0 | 0 | +416.0 | +50.9 |
-| `sequencer` | `sbd_sequencer` | full | 7,138 | 894 | 0 | 0 | +618.1 | +50.9 |
-| `divider` | `sbd_divider` | full | 1,297 | 153 | 0 | 0 | +1,712.7 | +51.8 |
+| `cfr_cancel_ctrl` | `sbd_cfr_cancel_ctrl` | full | 144 | 14 | 0 | 0 | +1,113.0 | +54.6 |
+| `cfr_search_ctrl` | `sbd_cfr_search_ctrl` | full | 274 | 22 | 0 | 0 | +947.6 | +63.0 |
+| `corr_z_term` | `sbd_corr_z_term` | full | 336 | 36 | 0 | 0 | +1,813.5 | +49.4 |
+| `cfr_alloc` | `sbd_cfr_alloc` | full | 452 | 60 | 0 | 0 | +1,900.2 | +45.3 |
 | `sqrt_rom` | `sbd_sqrt_rom` | full | 480 | 42 | 0 | 0 | +737.7 | +145.4 |
+| `chain_input` | `sbd_chain_input` | full | 833 | 131 | 0 | 0 | +1,833.3 | +44.4 |
+| `corr_control` | `sbd_corr_control` | full | 962 | 113 | 0 | 0 | +1,048.7 | +50.3 |
+| `solver_route` | `sbd_solver_route` | full | 1,082 | 81 | 0 | 0 | +881.2 | +129.8 |
+| `divider` | `sbd_divider` | full | 1,297 | 153 | 0 | 0 | +1,712.7 | +51.8 |
+| `capture_ctrl` | `sbd_capture_ctrl` | full | 1,512 | 137 | 0 | 0 | +682.9 | +58.8 |
 | `stream` | `sbd_stream` | full | 1,546 | 176 | 0 | 0 | +537.7 | +48.3 |
-| `cfr_alpha` | `sbd_cfr_alpha` | full | 5,304 | 614 | 0 | 0 | +458.8 | +37.0 |
-| `cfr_subtract` | `sbd_cfr_subtract` | GENS 2 | 5,486 and 2 macros | 1,233 | 0 | 0 | +1,457.7 | +6.7 |
-| `corr_readback` | `sbd_corr_readback` | full | 5,710 | 462 | 0 | 0 | +809.3 | +66.8 |
 | `corr_schedule` | `sbd_corr_schedule` | full | 3,366 | 307 | 0 | 0 | +447.5 | +136.6 |
+| `top_glue` | `sbd_top_glue` | full | 3,471 | 269 | 0 | 0 | +808.2 | +58.8 |
+| `solver_ctrl` | `sbd_solver_ctrl` | full | 4,306 | 551 | 0 | 0 | +1,137.0 | +50.0 |
+| `cfr_alpha` | `sbd_cfr_alpha` | full | 5,304 | 614 | 0 | 0 | +458.8 | +37.0 |
+| `cfr_subtract` | `sbd_cfr_subtract` | `GENS` 2 | 5,486 and 2 macros | 1,233 | 0 | 0 | +1,457.7 | +6.7 |
+| `corr_readback` | `sbd_corr_readback` | full | 5,710 | 462 | 0 | 0 | +809.3 | +66.8 |
 | `solver_load` | `sbd_solver_load` | full | 6,258 | 797 | 0 | 0 | +1,536.1 | +26.4 |
-| `align_ctrl` | `sbd_align_ctrl` | full | 7,996 | 973 | 0 | 0 | +883.4 | +50.2 |
+| `sequencer` | `sbd_sequencer` | full | 7,160 | 898 | 0 | 0 | +614.9 | +51.6 |
+| `align_ctrl` | `sbd_align_ctrl` | full | 7,907 | 965 | 0 | 0 | +884.9 | +49.8 |
 | `engine_regs` | `sbd_engine_regs` | full | 9,271 | 938 | 0 | 0 | +232.3 | +54.3 |
 | `tablegen_norm` | `sbd_tablegen_norm` | full | 9,403 | 1,152 | 0 | 0 | +469.6 | +26.7 |
+| `engine_select` | `sbd_engine_select` | full | 10,084 | 1,068 | 0 | 0 | +456.9 | +27.5 |
 | `tablegen_clamp` | `sbd_tablegen_clamp` | full | 10,585 | 1,321 | 0 | 0 | +715.4 | +28.7 |
-| `tablegen_terms` | `sbd_tablegen_terms` | full | 11,969 | 1,445 | 0 | 0 | +1,491.0 | +26.1 |
+| `tablegen_terms` | `sbd_tablegen_terms` | full | 11,689 | 1,416 | 0 | 0 | +1,536.9 | +28.7 |
+| `capture_rules` | `sbd_capture_rules` | full | 12,882 | 1,568 | 0 | 0 | +1,067.1 | +29.0 |
 | `corr_tree` | `sbd_corr_tree` | full | 16,440 | 1,988 | 0 | 0 | +1,011.8 | +50.2 |
+| `regs` | `sbd_regs` | full | 16,878 | 2,097 | 0 | 0 | +225.8 | +50.8 |
+| `solver_update` | `sbd_solver_update` | full | 36,792 | 4,438 | 0 | 0 | +5.7 | +27.1 |
 
-Five more units passed with the earlier SDC, which timed the ports from the
+Four more units passed with the earlier SDC, which timed the ports from the
 clock root, and have not been run again since.
 
 | Unit | Size | Cells | Area (um2) | Unrouted nets | DRC | Setup WC | Hold BC |
 |---|---|---|---|---|---|---|---|
 | `cordic` | `USER_W` 1 | 17,252 | 2,129 | 0 | 0 | +1,064.7 | +24.8 |
 | `corr_lane` | full | 23,709 | 3,143 | 0 | 0 | +1,284.4 | +28.7 |
-| `solver_ctrl` | full | 4,409 | 558 | 0 | 0 | +1,114.4 | +21.2 |
 | `rsqrt` | `IN_W` 42 | 17,813 | 2,168 | 0 | 0 | +1,318.3 | +28.4 |
 | `solver_mac` | full | 13,338 | 1,640 | 0 | 0 | +1,226.4 | +21.2 |
 
@@ -156,8 +176,8 @@ clock root, and have not been run again since.
 | Verify spread on a chain with index shift 1 | With unchanged tables, 1.8 % of verify pairs on that chain exceed the margin. Three standard deviations would need a margin of 1.40, and the register holds values below 1.0. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
 | Full-block synthesis | Not finished. The flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
-| Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so the units not in the layout table above have not been laid out yet. The units split out of the large modules were each synthesized and timed before placement (`make pnr-sta`), all with at least +480 ps of setup slack at the slow corner. The first layout of `solver_update` stopped in clock-tree synthesis with the earlier SDC, which timed the ports from the clock root: its inputs go straight to about 2,000 flops, each missed hold by the whole insertion delay, and the hold repair reached its buffer limit. The present SDC removes that cause, and the unit has not been run again. Five units (`cordic` at a 1-bit side band, `corr_lane`, `rsqrt` at `IN_W` 42, `solver_ctrl` and `solver_mac`) passed layout with the earlier SDC, which timed the ports from the clock root, and are not yet re-run. |
-| Synthesis figures from before the layout split | The chain, solver and engine figures above were measured before the large modules were split into sub-modules for layout. The logic and its registers are unchanged, but the hierarchy is not, and these three have not been synthesized again. |
+| Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so 30 of the 59 units have not been laid out with the present RTL and SDC: `cordic`, `solver_mac`, `corr_lane`, `rsqrt`, `solver_vec`, `corr_sums`, `align_taps`, `reader`, `corr_basis`, `cfr_gen`, `coef_store`, `act_lane`, `cfr_peak`, `cfr_pulse`, `align_sums`, `align_gain`, `align_result`, `xcorr`, `ram_sp`, `corr_operands`, `corr_rotate`, `pass_core`, `pass_scale`, `pass_mul`, `pass_sum`, `refine_ctrl`, `solver_cache`, `act_bank`, `act_history` and `act_output`. Each was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner. Four of them passed layout with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile): `solver_route` and `engine_select` first stopped in pin placement at the default utilization. `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
+| Synthesis figures from before the layout split | The chain, solver and engine figures above were measured before the large modules were split into sub-modules for layout, and before the taps of each actuator were carried with the beat (144 more flops per chain) and the verify, shadow-bank and alignment rules gained their few gates. These three have not been synthesized again. |
 | Formal depth | The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. |
 | Outputs gated by the reset input | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
