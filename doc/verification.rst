@@ -1036,7 +1036,7 @@ Results
 block with the synthesized glue), ``actuator`` (synthesized) and
 ``sequencer`` (routed). Every unit laid out with the present RTL was run
 with ``make gates-top`` against the present RTL of the rest of the block,
-and 28 of the 29 pass. ``cfr_subtract`` is not run, because it is laid out
+and 29 of the 30 pass. ``cfr_subtract`` is not run, because it is laid out
 with two generators and matches no instance.
 
 .. list-table::
@@ -1057,9 +1057,9 @@ with two generators and matches no instance.
    * - ``sequencer``, ``engine_regs``
      - ``control_reset_capture``
      - 1
-   * - ``divider``, ``stream``, ``align_ctrl``, ``capture_ctrl``, ``capture_rules``, ``corr_control``, ``corr_z_term``, ``corr_readback``, ``corr_schedule``, ``corr_tree``
+   * - ``divider``, ``stream``, ``ram_sp``, ``align_ctrl``, ``capture_ctrl``, ``capture_rules``, ``corr_control``, ``corr_z_term``, ``corr_readback``, ``corr_schedule``, ``corr_tree``
      - ``adapt_tap_sets``
-     - 1 (``stream`` also feeds the 84-bit y buffer, which keeps its RTL)
+     - 1 (``stream`` also feeds the 84-bit y buffer, and ``ram_sp`` is the 96-bit z buffer, so the y buffer keeps its RTL)
    * - ``sqrt_rom``, ``engine_select``
      - ``control_verify_discard``
      - 1

@@ -161,7 +161,7 @@ GATES_REDUCED = act_lane cfr_pulse cfr_subtract xcorr corr_operands pass_core co
 GATES_TOP_CELLS   = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATES_CELLS)) dv/gates/asap7_flops.v
 GATES_TOP_CASES   = $(GATES_CASE.$(GATES_TOP_UNIT))
 gates_top_run     = python3 dv/gates/run_top.py --module $(1) --netlist $(2) \
-                      --param $(shell echo $(3) | sed 's/\([^ ]*\) \([^ ]*\)/\1=\2/g') \
+                      --param $(shell echo $(3) | sed -E 's/([^ ]+) ([^ ]+)/\1=\2/g') \
                       --cells $(GATES_TOP_CELLS) --folder $(4) --case $(GATES_TOP_CASES)
 
 # A layout unit (GATES_TOP_UNIT=solver_update) with the parameters of its
