@@ -1036,7 +1036,7 @@ Results
 block with the synthesized glue), ``actuator`` (synthesized) and
 ``sequencer`` (routed). Every unit laid out with the present RTL was run
 with ``make gates-top`` against the present RTL of the rest of the block,
-and 29 of the 30 pass. ``cfr_subtract`` is not run, because it is laid out
+and 30 of the 31 pass. ``cfr_subtract`` is not run, because it is laid out
 with two generators and matches no instance.
 
 .. list-table::
@@ -1066,7 +1066,7 @@ with two generators and matches no instance.
    * - ``tablegen_terms``, ``tablegen_norm``, ``tablegen_clamp``
      - ``corner_verify_discard``
      - 1
-   * - ``solver_load``, ``solver_ctrl``, ``solver_route``, ``solver_update``
+   * - ``solver_load``, ``solver_ctrl``, ``solver_route``, ``solver_update``, ``refine_ctrl``
      - ``adapt_solution``
      - 1
 

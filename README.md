@@ -109,9 +109,9 @@ OpenROAD flow and run outside CI.
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +226 ps, hold +29 ps at the fast corner, 210,729 cells, 27,749 um2 | `make synth SYN_TOP=sbd_solver` |
 | Adaptation engine, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +144 ps, hold +4.5 ps at the fast corner, 1,201,956 cells, 174,355 um2 with 72 macros | `make synth SYN_TOP=sbd_engine` |
-| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 30 of the 59 units pass with the present RTL and SDC (table below), the others not yet laid out | `make pnr` |
+| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 31 of the 59 units pass with the present RTL and SDC (table below), the others not yet laid out | `make pnr` |
 | Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top level and actuator | `make gates` |
-| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 29 of the 30 units laid out pass their case, one at a time; `cfr_subtract` is laid out at a reduced size and cannot stand in | `make gates-layouts`, `make gates-top` |
+| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 30 of the 31 units laid out pass their case, one at a time; `cfr_subtract` is laid out at a reduced size and cannot stand in | `make gates-layouts`, `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
 Every port has 900 ps of the cycle outside the unit for setup and 50 ps for
@@ -148,6 +148,7 @@ is in ps, setup at the slow corner and hold at the fast corner.
 | `solver_load` | `sbd_solver_load` | full | 6,258 | 797 | 0 | 0 | +1,536.1 | +26.4 |
 | `sequencer` | `sbd_sequencer` | full | 7,160 | 898 | 0 | 0 | +614.9 | +51.6 |
 | `align_ctrl` | `sbd_align_ctrl` | full | 7,907 | 965 | 0 | 0 | +884.9 | +49.8 |
+| `refine_ctrl` | `sbd_solver_refine_ctrl` | full | 8,864 | 1,075 | 0 | 0 | +1,296.2 | +47.1 |
 | `engine_regs` | `sbd_engine_regs` | full | 9,271 | 938 | 0 | 0 | +232.3 | +54.3 |
 | `tablegen_norm` | `sbd_tablegen_norm` | full | 9,403 | 1,152 | 0 | 0 | +469.6 | +26.7 |
 | `engine_select` | `sbd_engine_select` | full | 10,084 | 1,068 | 0 | 0 | +456.9 | +27.5 |
@@ -177,7 +178,7 @@ clock root, and have not been run again since.
 | Verify spread on a chain with index shift 1 | With unchanged tables, 1.8 % of verify pairs on that chain exceed the margin. Three standard deviations would need a margin of 1.40, and the register holds values below 1.0. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
 | Full-block synthesis | Not finished. The flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
-| Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so 29 of the 59 units have not been laid out with the present RTL and SDC: `cordic`, `solver_mac`, `corr_lane`, `rsqrt`, `solver_vec`, `corr_sums`, `align_taps`, `reader`, `corr_basis`, `cfr_gen`, `coef_store`, `act_lane`, `cfr_peak`, `cfr_pulse`, `align_sums`, `align_gain`, `align_result`, `xcorr`, `corr_operands`, `corr_rotate`, `pass_core`, `pass_scale`, `pass_mul`, `pass_sum`, `refine_ctrl`, `solver_cache`, `act_bank`, `act_history` and `act_output`. Each was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner. Four of them passed layout with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile): `solver_route` and `engine_select` first stopped in pin placement at the default utilization. `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
+| Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so 28 of the 59 units have not been laid out with the present RTL and SDC: `cordic`, `solver_mac`, `corr_lane`, `rsqrt`, `solver_vec`, `corr_sums`, `align_taps`, `reader`, `corr_basis`, `cfr_gen`, `coef_store`, `act_lane`, `cfr_peak`, `cfr_pulse`, `align_sums`, `align_gain`, `align_result`, `xcorr`, `corr_operands`, `corr_rotate`, `pass_core`, `pass_scale`, `pass_mul`, `pass_sum`, `solver_cache`, `act_bank`, `act_history` and `act_output`. Each was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner. Four of them passed layout with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile): `solver_route` and `engine_select` first stopped in pin placement at the default utilization. `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
 | Synthesis figures from before the layout split | The chain, solver and engine figures above were measured before the large modules were split into sub-modules for layout, and before the taps of each actuator were carried with the beat (144 more flops per chain) and the verify, shadow-bank and alignment rules gained their few gates. These three have not been synthesized again. |
 | Formal depth | The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. |
