@@ -35,11 +35,23 @@ def chain_reg(chain, name):
     return H.SBD_CHAIN_REG(chain, getattr(H, "SBD_REG_" + name))
 
 
-def start_single(script, chain):
+def arm_single(script, chain):
     script.write(H.SBD_REG_IRQ_STATUS, MAX32)
     script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
     script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+
+
+def start_single(script, chain):
+    arm_single(script, chain)
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+
+
+def arm_single_aligned(script, chain):
+    """Arm a single iteration and wait for a start beat that is a multiple of 16."""
+    arm_single(script, chain)
+    start = (script.cycle + 16384) & ~15
+    lc.align_to_beat(script, start, ("run", "aligned"))
+    return start
 
 
 def wait_step(script, tag, step, name):
@@ -155,11 +167,7 @@ def pending_script():
     script = loop.Script()
     lr.configure(script)
     lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, PENDING_SEED))
-    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
-    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
-    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
-    start = (script.cycle + 16384) & ~15
-    lc.align_to_beat(script, start, ("run", "aligned"))
+    start = arm_single_aligned(script, chain)
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
     script.points = {"start": start, "point": start + PENDING_POINT}
 
@@ -275,11 +283,7 @@ def verify_zero_script():
     script = loop.Script()
     lr.configure(script)
     lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, VERIFY_SEED))
-    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
-    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
-    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
-    start = (script.cycle + 16384) & ~15
-    lc.align_to_beat(script, start, ("run", "aligned"))
+    start = arm_single_aligned(script, chain)
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
     script.plusargs = [f"+orx_burst_start={start + VERIFY_DC_FROM}",
                        f"+orx_burst_cycles={LONG_WINDOW}"]
@@ -742,11 +746,7 @@ def feedback_step_script():
     lr.prepare_chain(script, chain, good)
     lc.write_coefficients(script, chain, wrong)
     script.write(H.SBD_REG_MU, 0)
-    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
-    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
-    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
-    start = (script.cycle + 16384) & ~15
-    lc.align_to_beat(script, start, ("run", "aligned"))
+    start = arm_single_aligned(script, chain)
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
     script.burst = (start + STEP_BURST_FROM, start + STEP_BURST_FROM + STEP_BURST_CYCLES)
     script.plusargs = [f"+orx_burst_start={script.burst[0]}"]
@@ -789,11 +789,7 @@ def commit_wait_script():
     script = loop.Script()
     lr.configure(script)
     lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, WAIT_SEED))
-    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
-    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
-    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
-    start = (script.cycle + 16384) & ~15
-    lc.align_to_beat(script, start, ("run", "aligned"))
+    start = arm_single_aligned(script, chain)
     script.points = {"point": start + WAIT_POINT}
     tag = "run"
     script.write(chain_reg(chain, "COMMIT_BEAT"), start + WAIT_POINT)
