@@ -115,8 +115,10 @@ def captured_name(script, words):
 _calibration = {}
 
 
-def calibrate(binary):
-    """The name of the first captured beat from a run without a bypass write, once a process."""
+def calibrate(binary, run):
+    """The name of the first captured beat from a run without a bypass write, once a process.
+
+    The calibration run has a folder of its own per case, as the cases may run side by side."""
     if "result" in _calibration:
         return _calibration["result"]
     script = edge_script()
@@ -133,7 +135,7 @@ def calibrate(binary):
             print(f"  verify capture before the commit holds names {name} to "
                   f"{name + VERIFY_BEATS - 1}, {name - script.go} cycles after the start")
 
-    failed = lc.run_script(binary, "bypass_edge_calibrate", script, analyse)
+    failed = lc.run_script(binary, f"bypass_edge_calibrate_{run}", script, analyse)
     _calibration["result"] = found.get("name"), failed
     return _calibration["result"]
 
@@ -180,7 +182,7 @@ def check_run(script, run, first_name):
 
 
 def run_case(binary, run):
-    first_name, failed = calibrate(binary)
+    first_name, failed = calibrate(binary, run)
     if first_name is None:
         return ["calibration"] + failed
     script = edge_script(run, first_name)
