@@ -1,5 +1,5 @@
-Seablite-DPD adaptation engine
-==============================
+Seablite-DPD adaptation description
+===================================
 
 One adaptation engine serves the four chains in turn. For the selected chain
 it captures the actuator output ``z`` together with the observation receiver
@@ -104,8 +104,9 @@ matches ``x`` whatever the tables hold, so the verify would keep any tables.
 They are counted in ``DISCARD_TDD``. A main capture in bypass is valid,
 because the first tables are normally learned in bypass.
 
-A discarded capture is retried after ``HOLDOFF`` cycles, at most ``RETRIES``
-times in all, after which the chain is marked skipped for this round.
+A discarded capture is retried after the hold-off in ``RETRY[31:16]``, at
+most ``RETRY[3:0]`` times in all, after which the chain is marked skipped for
+this round.
 
 Alignment
 ---------
@@ -253,7 +254,7 @@ clears ``x0`` when it starts, so after a pivot failure ``x0`` reads back as
 zero rather than as the previous solution.
 Refinement runs preconditioned conjugate gradient on the exact system, with
 ``r = b - A·dc`` and ``A·p`` computed exactly by the correlation engine from
-the unscaled accumulators, for ``REFINE_STEPS`` steps or until the residual
+the unscaled accumulators, for ``REFINE`` steps or until the residual
 norm falls below ``REFINE_THRESHOLD``. The unrefined error
 ``|x0 - x_final| / |x_final|`` is reported.
 
@@ -262,7 +263,7 @@ Q4.14 and saturated. They become current only when their swap is requested,
 and the previous current vector is kept for rollback. A stop before the
 commit discards them.
 
-Accuracy: the first solve agrees with a float64 solution of the same scaled
+The first solve agrees with a float64 solution of the same scaled
 and loaded system to within ``kappa·2^-15`` relative norm error, where
 ``kappa`` is the condition number of that system, because the 18-bit
 mantissas of ``A`` alone allow about ``kappa·2^-17``. The refined solution
@@ -310,14 +311,15 @@ Commit, verify and decide
 -------------------------
 
 The swap is requested at the beat counter plus ``COMMIT_LEAD`` (at most 256)
-under the capture hold rule of the design description. The verify captures
+under the capture hold rule of the design description (section Commit and
+capture). The verify captures
 store ``x`` and ``y`` for 776 beats each (enough for the 2,048-sample window
 ``n = 8 .. 2055`` at the longest delay), align them with the integer
 delay and fraction of the main capture, fit gain and DC, and form
 ``E = sum |ỹ(n) - x(n)|^2`` and ``X = sum |x(n)|^2``. With ``E_old, X_old``
 from the capture before the commit and ``E_new, X_new`` after it, the unit
-rolls back when ``E_new·X_old > E_old·X_new·(1 + VERIFY_MARGIN / 2^16)``:
-it swaps back at a new point and restores the previous coefficients. A
+rolls back when ``E_new·X_old > E_old·X_new·(1 + VERIFY_MARGIN / 2^16)``.
+It then swaps back at a new point and restores the previous coefficients. A
 verify capture that is still discarded after its last try rolls back too,
 and so does a verify capture whose gain fails the check of the gain and DC
 fit, as it does when the feedback holds only the receiver DC. Bypass that

@@ -301,8 +301,7 @@ with those of software. The top and the actuator only connect their
 sub-modules, so every cell of them is in a layout unit. The transmit side is
 built from the modules below, indented under the module that instantiates
 them.
-The engine units are listed in the document "Seablite-DPD adaptation
-engine", section Units.
+The engine units are listed in the adaptation description, section Units.
 
 .. code-block:: text
 
@@ -429,8 +428,8 @@ Adaptation engine
 -----------------
 
 This section gives the rules of the adaptation engine where they touch the
-transmit datapath and the registers. The document "Seablite-DPD adaptation
-engine" covers its units (capture and alignment, correlation engine, solver,
+transmit datapath and the registers. The adaptation description
+covers its units (capture and alignment, correlation engine, solver,
 table generator and sequencer) in full.
 
 Commit and capture
@@ -455,9 +454,9 @@ the new tables are wrong (for example when the gain limit clamps one of two
 tables on a data tap), because ``c`` still maps the feedback back onto ``z``.
 The verify capture therefore records the latency-matched actuator input
 ``x`` beside the feedback, once before the commit and once after it, and
-compares the normalised errors ``E = sum |y' - x|^2`` and ``Z = sum |x|^2`` of
-the aligned feedback ``y'``. The commit is rolled back when
-``E_new·Z_old > E_old·Z_new·(1 + margin)``.
+compares the normalised errors ``E = sum |ỹ - x|^2`` and ``X = sum |x|^2`` of
+the aligned feedback ``ỹ``. The commit is rolled back when
+``E_new·X_old > E_old·X_new·(1 + margin)``.
 
 A chain in bypass sends ``x`` itself to the PA, so a verify capture taken in
 bypass would find the same small error for any tables. The select unit

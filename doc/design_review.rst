@@ -60,8 +60,9 @@ the case names of ``make test``.
      - The damped update goes to a pending vector that becomes current only
        when its swap is requested.
      - ``control_stop_early``, ``control_stop_late`` and
-       ``control_stop_decide``: a stop in every step, then coefficients, the
-       active bank and the DAC output against the model.
+       ``control_stop_decide``, with a stop in every step and the
+       coefficients, the active bank and the DAC output compared with the
+       model.
    * - Two overlapping stage 2 pulses can leave a sample 0.9 dB above the
        threshold with nothing counted.
      - Invariant untestable
@@ -86,7 +87,7 @@ the case names of ``make test``.
        coefficients were kept.
      - Data corruption
      - Verify captures the actuator input ``x`` before and after the commit
-       and compares ``sum |y' - x|^2`` against it.
+       and compares ``sum |ỹ - x|^2`` against it.
      - ``verify_captures_x`` shows that the verify capture holds the
        actuator input. ``verify_gain_clamp`` (two tables on one data tap,
        one clamped) and ``verify_wrong_table`` (coefficients written with

@@ -1,5 +1,5 @@
-Seablite-DPD interface
-======================
+Seablite-DPD interface specification
+====================================
 
 Seablite-DPD has one clock, ``clk`` (327.68 MHz), and one synchronous active-low
 reset, ``rst_n``. Every port below is sampled or driven on the rising edge of

@@ -1,5 +1,5 @@
-Seablite-DPD testbench models
-=============================
+Seablite-DPD testbench description
+==================================
 
 The closed-loop testbench closes the adaptation loop around behavioural
 models of the analogue parts. Every chain drives its own power amplifier
@@ -257,7 +257,7 @@ Ports and timing
      - ``in_valid`` of the same beat
 
 The output is registered, so the beat in ``in_data`` in cycle ``c`` is on
-the outputs in cycle ``c + 1``. The model does not look at ``in_valid``: it
+the outputs in cycle ``c + 1``. The model does not look at ``in_valid``. It
 amplifies whatever is on the DAC port, which is zero when the beat was not
 accepted.
 

@@ -169,7 +169,7 @@ CFR target
 
 The case ``cfr_target`` plays the CFR target signal into all four chains with
 both CFR stages on and the actuator in bypass, using the recommended pulse
-and settings of the design description (section CFR cancellation). The
+and settings of the design description (section Recommended pulse and settings). The
 testbench matches every DAC output cycle of the RTL with the model, and
 ``cfr_target_figures`` measures that same DAC output against the input, so a
 missed target never hides a mismatch.
@@ -236,6 +236,8 @@ Adaptation cases
 
 The closed-loop bench (``dv/tb/tb_loop.sv``) puts four PA models and the
 observation receiver model of the testbench description around ``sbd_dpd``.
+The cases after ``loop_adapt`` form the suite ``adapt_checks``
+(``dv/tests/loop_cases.py``).
 
 .. list-table::
    :header-rows: 1
@@ -296,7 +298,7 @@ Select and the settle after the swap take at most 2 + ``SETTLE`` cycles, the
 hold-off 2 + its count, the quiet wait 18 + the flag time, every unit step
 1 + the unit time, every flag wait 1 + the flag time, and every other state
 one cycle. The reductions and assumptions of each proof are listed in the
-readme of the formal proofs.
+document "Formal proofs", section Reductions and assumptions.
 
 Loop control cases
 ------------------
@@ -364,12 +366,12 @@ the adaptation model.
      - What it shows
    * - ``verify_gain_clamp``
      - tables 0 and 1 on data tap 0 with a gain limit of 1.0 that clamps only
-       table 0: the verify after the commit sees the higher error and rolls
+       table 0, so the verify after the commit sees the higher error and rolls
        back
    * - ``verify_wrong_table``
-     - coefficients written with Q negated: rolled back
+     - coefficients written with Q negated, which are rolled back
    * - ``verify_refined_tables``
-     - six single iterations on chain 0 at the reset settings: every
+     - six single iterations on chain 0 at the reset settings, where every
        rollback must be justified by a model error of the new tables above
        that of the old ones by more than the margin
 
@@ -537,15 +539,15 @@ known failure alone.
        two sets
    * - ``edge_setup_in_reset``
      - a transfer whose setup phase is in the last reset cycle, after the
-       power-on reset and after six resets of 1 to 4 cycles: writes to
+       power-on reset and after six resets of 1 to 4 cycles. Writes to
        ``MU``, ``CFR_THR1``, ``IRQ_ENABLE``, ``TBL_SLOPE`` (which also steps
        ``TBL_ADDR`` and marks bank 1 loaded) and ``COMMIT_BEAT`` read back,
        and reads of ``ID`` and ``BEAT_COUNT`` (zero) answer with ``pready``
        high
    * - ``edge_verify_skip``
      - the verify capture after the commit, and in a second iteration the one
-       before it, discarded for low power on all three tries: exactly
-       ``ITER_DONE``, ``ROLLBACK`` and ``SKIPPED``, the chain alone in
+       before it, discarded for low power on all three tries. The case expects
+       exactly ``ITER_DONE``, ``ROLLBACK`` and ``SKIPPED``, the chain alone in
        ``SEQ_STATUS[19:16]``, three low-power discards, the bank and the
        coefficients as before, and ``ITER_CYCLES`` set by the first
        iteration
@@ -553,9 +555,9 @@ known failure alone.
 Each case was seen to fail with a fault put into a copy of its
 expectations (a stop pending bit after the idle stop, the pending swap
 moved to the new point, its lane one sample early, the second swap one
-beat late, ``SKIPPED`` not expected, two tries expected). On the present RTL
-``edge_mem_end`` and ``edge_setup_in_reset`` fail and are listed as known
-failures.
+beat late, ``SKIPPED`` not expected, two tries expected). ``edge_mem_end`` and
+``edge_setup_in_reset`` failed at first, and the register block was mended
+for them. Neither is listed as a known failure.
 
 Adaptation corner cases
 -----------------------
@@ -594,18 +596,18 @@ matched against the ``irq`` pin.
        first capture, which is discarded for the observation reason and
        retried.
    * - ``corner_delay_255``
-     - a loop delay of 255.5 samples: integer delay and fraction exact
+     - a loop delay of 255.5 samples, with integer delay and fraction exact
        against the model on the read-back buffers and within 0.1 sample of
        the set delay in every iteration, exact accumulators, and the ACLR
        target of ``loop_adapt`` after four iterations of one chain
    * - ``corner_delay_256``, ``corner_delay_257``
-     - loop delays of 256.3 and 256.6 samples: the peak at lag 256 gives a
+     - loop delays of 256.3 and 256.6 samples. The peak at lag 256 gives a
        ``D_int`` of 256 and the peak at lag 257 is at the end of the
        search, and both end in ``ALIGN_FAIL``, as the model predicts from
        the read-back buffers, with the coefficients and banks unchanged
    * - ``corner_tdd_capture``
      - a 40-beat TDD gap inside a capture and a gap that is still running
-       when the capture starts: one TDD discard each, a retry one hold-off
+       when the capture starts, with one TDD discard each, a retry one hold-off
        later, and a kept ``z`` buffer equal to the model output over valid
        beats
    * - ``corner_rule_edges``
@@ -616,15 +618,15 @@ matched against the ``irq`` pin.
    * - ``corner_verify_discard``
      - ``LOW_POWER`` raised during generate and again during the commit, so
        that the verify capture before and then after the commit is
-       discarded on every try: ``ROLLBACK`` and ``ITER_DONE``, the
-       coefficients and the active bank as before the iteration, the
-       shadow bank marked not loaded, and the actuator output of the
-       original tables
+       discarded on every try. The iteration ends in ``ROLLBACK`` and
+       ``ITER_DONE`` with the coefficients and the active bank as before
+       the iteration, the shadow bank marked not loaded, and the actuator
+       output of the original tables
    * - ``dir_tdd_pulse_edges``
-     - a top-level case: TDD gaps of 1, 3 and 8 beats with their edges at
-       every offset from 24 beats before to 24 beats after an isolated
-       peak, with stage 1 alone, stage 2 alone, both stages and a weak
-       stage 1, compared with the model in every cycle
+     - a top-level case, in which TDD gaps of 1, 3 and 8 beats have their
+       edges at every offset from 24 beats before to 24 beats after an
+       isolated peak, with stage 1 alone, stage 2 alone, both stages and a
+       weak stage 1, compared with the model in every cycle
 
 Note that an all-zero capture never reaches the solver. With the low-power
 rule off, every lag of its correlation is zero, so the peak is taken at lag
