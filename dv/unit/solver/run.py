@@ -393,6 +393,11 @@ def main():
             passed += 1
         elif verdict in ("FAIL", "XPASS"):
             failed += 1
+    else:
+        # No refined run to time is a failed check, not a skipped one
+        print("FAIL refinement step budget")
+        print("     no run of 12 or more steps finished")
+        failed += 1
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
