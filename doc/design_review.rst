@@ -39,8 +39,8 @@ the case names of ``make test``.
      - Data corruption
      - Index points follow the shift, ``u_i = i·2^(-6-s)``, from a ROM of
        ``sqrt(i/64)`` and ``sqrt(i/128)``.
-     - ``unit_tablegen`` for every shift, ``adapt_tap_sets`` with shift 1,
-       and ``loop_adapt``, where one chain runs with shift 1.
+     - ``unit_tablegen`` for every shift, and ``loop_adapt``, where one
+       chain runs with shift 1 and reaches its ACLR target.
    * - The CORDIC gain was not compensated, so a peak at 1.2T was cancelled
        eightfold.
      - Targets missed
