@@ -29,9 +29,9 @@ accumulators match the model bit for bit at the top level for every lane
 rotation. The corner cases of the requirements (a commit during a capture,
 peak overload, singular and TDD-off captures, clipped feedback, a delay of
 255.5 samples, stops, resets and verify failures in every step) each have a
-top-level case, and constrained-random soak cases mix them at the top level
-and in the closed loop. Cases written from the interface and adaptation
-specifications found four faults that let wrong data reach the output or the
+case on the whole block, and constrained-random soak cases mix them at the top level
+and in the closed loop. Cases written from the interface specification and the
+adaptation description found four faults that let wrong data reach the output or the
 tables in use: a refused partial write stepped the pulse tap address, a taps
 change reached beats already in the actuator, a verify of a bypassed chain
 judged nothing, and tables the engine had abandoned still read as loaded.
@@ -62,7 +62,7 @@ list what is missing or below target.
 |---|---|
 | `rtl/` | Verilog-2005 RTL, `sbd.f` (simulation build) and `sbd_asap7.f` (ASAP7 macro build) |
 | `include/` | C register header |
-| `doc/` | interface specification, design description, adaptation engine, testbench models, verification plan, design review |
+| `doc/` | interface specification, design description, adaptation description, testbench description, verification plan, design review |
 | `dv/` | testbenches, checkers, reference models, test cases, unit testbenches, formal proofs, gate-level checks, mutant table |
 | `syn/` | OpenROAD flow configuration, SDC, timing script and layout summary |
 
@@ -73,8 +73,8 @@ list what is missing or below target.
 | `make lint` | Verilator `-Wall` and slang on both shipped builds |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Model checks, unit testbenches, top-level cases, closed-loop cases and the target measurements |
-| `make coverage` | Line, branch and cover-point coverage of the RTL over the same tests |
-| `make formal` | SymbiYosys proofs (actuator bank selection, CFR allocation, sequencer bound and ownership) |
+| `make coverage` | Line, branch and cover-point coverage of the RTL over the top-level cases, the unit testbenches and the `loop_*` suites of `make test` |
+| `make formal` | SymbiYosys proofs (actuator bank selection, CFR search and allocation, sequencer bound and ownership) |
 | `make mutants` | Runs every row of the mutant table on a copy of the RTL |
 | `make synth SYN_TOP=sbd_chain` | ASAP7 synthesis of one module (here one chain) and timing at both corners |
 | `make pnr` | Layout of the units listed in the Makefile, one after the other, and a summary of their reports |
@@ -103,7 +103,7 @@ OpenROAD flow and run outside CI.
 | One iteration in the closed loop | 250,000 cycles or less | 239,168 cycles at most | `make test` (`loop_adapt`) |
 | RTL line and branch coverage | 90 % | 99.6 % lines, 99.2 % branches, 47 of 47 cover points | `make coverage` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
-| Formal proofs | every proof passes | 5 of 5, the CFR allocation checks unbounded by k-induction (depths in the verification plan) | `make formal` |
+| Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
 | One chain, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +656 ps, 676,630 cells, 90,048 um2 with 28 macros | `make synth SYN_TOP=sbd_chain` |
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
@@ -176,7 +176,7 @@ clock root, and have not been run again since.
 | CFR-added EVM 2.56 % on the worst carrier | Target 2.5 %, judged on the demodulated subcarriers. Two attempts (a sweep of thresholds, gains, windows and pulse widths, then a least-squares pulse designed for the two carriers with separate stage gains) found no setting with PAPR at or below 7.5 dB and every carrier below 2.5 %. The only pulse that met it put the CFR's own adjacent-channel power at -44.7 dBc. `cfr_target_figures` is a known failure. |
 | Rollbacks after convergence | In `loop_adapt`, 7 of the 12 iterations after the first round are rolled back, even with the verify margin raised to 0.848 from the measured spread. The cause is the refinement, not the spread: it converges to the unloaded least-squares solution, which has very large components along the near-null directions of the Gram matrix, so coefficients reach the 18-bit limit and the new tables are 31 to 57 times worse in the model (`verify_refined_tables`). The rollbacks are therefore right, and the tables in use stay good, but the later iterations gain nothing. The check `kept_after_convergence` is reported as a known failing check inside `loop_adapt`. A fix (refining the loaded system, or limiting the update) changes the agreed refinement. |
 | Verify spread on a chain with index shift 1 | With unchanged tables, 1.8 % of verify pairs on that chain exceed the margin. Three standard deviations would need a margin of 1.40, and the register holds values below 1.0. |
-| Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. |
+| Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
 | Full-block synthesis | Not finished. The flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
 | Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so 28 of the 59 units have not been laid out with the present RTL and SDC: `cordic`, `solver_mac`, `corr_lane`, `rsqrt`, `solver_vec`, `corr_sums`, `align_taps`, `reader`, `corr_basis`, `cfr_gen`, `coef_store`, `act_lane`, `cfr_peak`, `cfr_pulse`, `align_sums`, `align_gain`, `align_result`, `xcorr`, `corr_operands`, `corr_rotate`, `pass_core`, `pass_scale`, `pass_mul`, `pass_sum`, `solver_cache`, `act_bank`, `act_history` and `act_output`. Each was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner. Four of them passed layout with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile): `solver_route` and `engine_select` first stopped in pin placement at the default utilization. `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
 | Synthesis figures from before the layout split | The chain, solver and engine figures above were measured before the large modules were split into sub-modules for layout, and before the taps of each actuator were carried with the beat (144 more flops per chain) and the verify, shadow-bank and alignment rules gained their few gates. These three have not been synthesized again. |
