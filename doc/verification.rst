@@ -501,7 +501,7 @@ looked into. This was RTL only, and no netlist was run.
 Interface edge rules
 --------------------
 
-``dv/tests/loop_outcomes.py`` checks five rules of the interface
+``dv/tests/loop_outcomes.py`` checks rules of the interface
 specification at the edges of the APB, engine access, commit and reset
 sections, in the closed-loop bench with the receiver noise off. Every
 expected value comes from the specification. Each case is its own suite of
@@ -556,6 +556,139 @@ moved to the new point, its lane one sample early, the second swap one
 beat late, ``SKIPPED`` not expected, two tries expected). On the present RTL
 ``edge_mem_end`` and ``edge_setup_in_reset`` fail and are listed as known
 failures.
+
+Colliding requests
+~~~~~~~~~~~~~~~~~~
+
+Wherever two requests can meet on one register, bank or engine step, the
+table below names the section of the interface specification (or of the
+adaptation description) that gives the outcome and the cases that check it.
+Where no section gives the outcome, the column says so, and the case only
+checks what the specification does fix and prints what it observes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome given in
+     - Cases
+   * - Status bit set by its event and cleared by W1C in one cycle
+     - Interrupt
+     - ``dir_late_commit_clear``, ``dir_counters_irq`` (engine bits not
+       checked, because their event cycle is not given)
+   * - Counter increment and clearing write in one cycle, two increments in one
+       cycle
+     - Chain registers
+     - ``dir_counters_irq``, ``dir_counter_collide`` (discard counters and
+       saturation not checked)
+   * - ``COMMIT`` while a commit is pending, and in the cycles ``n + 3`` and
+       ``n + 4``
+     - Commit
+     - ``dir_swap_taps``, ``dir_bank_swap``
+   * - ``COMMIT_BEAT`` written while a commit is pending
+     - Commit
+     - ``dir_swap_taps``, ``edge_commit_beat_pending``
+   * - Bypass cleared or set against a pending swap, in the swap cycle and after
+     - Actuator control
+     - ``dir_commit_edges``, ``dir_shadow_refusals``, ``dir_swap_taps``,
+       ``guard_shadow_dropped``
+   * - Taps and shift written while beats are in flight or a commit is pending
+     - Actuator control
+     - ``dir_taps_in_flight``, ``dir_commit_edges``
+   * - Shadow-table write while a commit is pending
+     - Actuator tables
+     - ``dir_table_traffic``, ``dir_swap_taps``
+   * - Pulse write while a generator is busy or in its allocation cycle
+     - Pulse RAM
+     - ``dir_pulse_busy``, ``dir_pulse_alloc_write``, ``dir_pulse_read_busy``
+   * - Stage settings and enables while blocks are in the search
+     - CFR settings
+     - ``dir_settings_after_disable``, ``dir_enable_edges``,
+       ``dir_enable_toggle``
+   * - Software commit against a capture of its chain
+     - Engine access rules
+     - ``commit_during_capture``, ``edge_held_commit``, ``guard_commit_wait``
+   * - Software commit, tables, taps, shift, gain limit and coefficients while
+       an iteration owns the chain
+     - Engine access rules
+     - ``engine_access_rules``, ``guard_commit_steps``, ``guard_commit_pending``
+   * - The same accesses while initialise runs on the chain
+     - not stated
+     - ``edge_init_access``
+   * - ``COMMIT_BEAT`` written while the engine commits on the chain
+     - Commit (the engine swap uses ``COMMIT_LEAD``)
+     - ``edge_engine_commit_beat``
+   * - Start, stop and initialise in one ``SEQ_CMD`` write
+     - Engine access rules while busy, not stated while idle
+     - ``edge_cmd_pairs``
+   * - Stop against each step
+     - Sequencer (adaptation description)
+     - ``control_stop_early``, ``control_stop_late``, ``control_stop_decide``,
+       ``edge_stop_idle``, ``engine_access_rules`` (initialise)
+   * - Stop in the hold-off between two tries of a capture
+     - not stated
+     - ``edge_stop_holdoff``
+   * - Mode, mask or chain written during an iteration
+     - Sequencer (mask and mode only)
+     - ``control_mask_mode``, ``edge_mode_switch``
+   * - Engine settings written during an iteration
+     - not stated
+     - none (``corner_verify_discard`` and ``edge_verify_skip`` rely on a
+       ``LOW_POWER`` write taking effect at the next capture)
+   * - Memory reads while the engine updates the coefficients
+     - not stated
+     - none
+   * - Reset against an APB access in the first cycle after it
+     - APB, Reset
+     - ``edge_setup_in_reset``, ``dir_reset_traffic``, ``dir_apb_in_reset``,
+       ``control_reset_capture``
+
+The new cases are each a suite of ``run.py`` like the other edge cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``edge_held_commit``
+     - a software commit written in the main capture, with its point past
+       the capture, reads as pending, refuses a second ``COMMIT``, takes a new
+       ``COMMIT_BEAT``, and still swaps at its own point (``ACT_STATUS`` read
+       with setup phases at ``n``, ``n + 2`` and ``n + 4``) without
+       ``LATE_COMMIT``
+   * - ``edge_engine_commit_beat``
+     - ``COMMIT_BEAT`` written in the engine's commit step is accepted and
+       kept, and the engine swap is neither moved nor late, although both
+       values name past beats
+   * - ``edge_cmd_pairs``
+     - start with stop, stop with initialise and all three bits, written
+       in correlate, are refused and leave no stop pending, so the iteration
+       reaches solve. The answer to the first two pairs with the engine idle
+       is printed
+   * - ``edge_init_access``
+     - a gain limit, coefficient, table, taps and ``COMMIT`` write for the
+       chain under initialise, each with the value the chain holds or gets.
+       The answer is printed, a refused write changes nothing and a taken one
+       shows, and both banks then give the actuator output of the current
+       coefficients
+   * - ``edge_stop_holdoff``
+     - a stop in the hold-off after the first discarded try leaves the engine
+       idle with the coefficients, the banks and the loaded flags as before.
+       The further tries, ``SKIPPED`` and the skip bit are printed
+   * - ``edge_mode_switch``
+     - a chain written during a single iteration, and a switch from
+       continuous to single mode on another chain during the first capture,
+       leave the running iteration on its chain to ``ITER_DONE``. What the
+       engine starts next is printed
+
+On the present RTL the idle start with stop starts an iteration and drops
+the stop, and the idle stop with initialise runs the initialise. Every
+access during initialise is refused. A stop in the hold-off takes effect
+only after the remaining tries (13,700 cycles with a hold-off of 4,096),
+with ``SKIPPED`` and the skip bit. After the switch to single mode the engine
+starts a single iteration on the new chain. All six cases pass. Each was
+seen to fail with a fault put into a copy of its expectations (the status
+reads one cycle late, the refused pairs expected to be taken).
 
 Adaptation corner cases
 -----------------------

@@ -75,12 +75,19 @@ class Script(Program):
         self.labels = []
         self.wait_labels = []
         self.dump_tags = []
+        self.any_labels = []
         self.refused = set()
 
     def write(self, addr, data, err=False):
         if err:
             self.refused.add(len(self.cmds))
         super().write(addr, data)
+
+    def write_any(self, addr, data, label):
+        """A write whose pslverr the bench logs to answers.txt rather than compares."""
+        self.cmds.append(("WANY", self.cycle, addr, data & 0xFFFFFFFF))
+        self.any_labels.append(label)
+        self.cycle += 2
 
     def read(self, addr, mask=ANY, value=0, label=None, err=False):
         if err:
@@ -118,6 +125,8 @@ class Script(Program):
                              f"{command[5]}")
             elif kind == "WAITNZ":
                 lines.append(f"WAITNZ {cycle} {command[2]:04x} {command[3]:08x} {command[5]}")
+            elif kind == "WANY":
+                lines.append(f"WANY {cycle} {command[2]:04x} {command[3]:08x} f")
             elif kind == "RST":
                 lines.append(f"RST {cycle} {command[2]}")
             else:
@@ -368,6 +377,24 @@ def read_log(folder):
             waited = int(fields[6]) if len(fields) > 6 else None
             entries.append((int(fields[0]), int(fields[2], 16), int(fields[3], 16), waited))
     return entries
+
+
+def read_answers(folder, script):
+    """pslverr of every WANY write by its label, or None when the log does not match the script."""
+    path = os.path.join(folder, "answers.txt")
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        logged = [line.split() for line in handle if line.strip()]
+    wanted = [command for command in script.cmds if command[0] == "WANY"]
+    if len(logged) != len(wanted):
+        return None
+    answers = {}
+    for label, command, fields in zip(script.any_labels, wanted, logged):
+        if len(fields) != 4 or int(fields[1]) != command[1] or int(fields[2], 16) != command[2]:
+            return None
+        answers[label] = int(fields[3])
+    return answers
 
 
 def model_drive(beats):

@@ -6,6 +6,7 @@ import numpy as np
 
 import loop
 import loop_cases as lc
+import loop_control as lcon
 import loop_irq as li
 import loop_reset as lr
 from cases_header import load_header
@@ -398,12 +399,459 @@ def check_verify_skip(groups, check, windows):
     print(f"  info before/iter_cycles {groups['before']['regs']['iter_cycles']}")
 
 
+# Two commands in one SEQ_CMD write
+
+PAIR_CHAIN = 2
+PAIR_SEED = 78
+START, STOP, INIT = H.SBD_SEQ_CMD_START, H.SBD_SEQ_CMD_STOP, H.SBD_SEQ_CMD_INIT
+BUSY_PAIRS = (("start_stop", START | STOP), ("stop_init", STOP | INIT),
+              ("all", START | STOP | INIT))
+IDLE_PAIRS = (("start_stop", START | STOP), ("stop_init", STOP | INIT))
+
+
+def cmd_pairs_script():
+    chain = PAIR_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, PAIR_SEED))
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, START)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, H.SBD_STEP_CORRELATE,
+                lc.ITER_TIMEOUT, label=("busy", "correlate"))
+
+    # Refused as a whole while busy, so the stop in them must not be taken
+    for name, bits in BUSY_PAIRS:
+        script.write(H.SBD_REG_SEQ_CMD, bits, err=True)
+        script.read(H.SBD_REG_SEQ_STATUS, label=("busy", name))
+
+    # A stop taken in correlate would end the iteration there
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, H.SBD_STEP_SOLVE,
+                lc.STEP_TIMEOUT, label=("busy", "solve"))
+    script.write(H.SBD_REG_SEQ_CMD, STOP)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.STEP_TIMEOUT,
+                label=("busy", "idle"))
+
+    # With the engine idle the answer is logged, and the engine is brought back to idle
+    for name, bits in IDLE_PAIRS:
+        script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+        script.write_any(H.SBD_REG_SEQ_CMD, bits, name)
+        script.read(H.SBD_REG_SEQ_STATUS, label=("idle", name))
+        script.write(H.SBD_REG_SEQ_CMD, STOP)
+        script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.STEP_TIMEOUT,
+                    label=("idle", f"{name}_done"))
+        script.read(H.SBD_REG_IRQ_STATUS, label=("idle", f"{name}_irq"))
+    return script
+
+
+def check_cmd_pairs(script):
+    def analyse(groups, check, windows):
+        regs = groups["busy"]["regs"]
+        for name, _ in BUSY_PAIRS:
+            status = regs[name]
+            check(f"busy/{name}_changed_nothing", status & (H.SBD_SEQ_STATUS_BUSY
+                                                            | H.SBD_SEQ_STATUS_STOP
+                                                            | H.SBD_SEQ_STATUS_STEP_MASK)
+                  == H.SBD_SEQ_STATUS_BUSY | H.SBD_STEP_CORRELATE, f"SEQ_STATUS {status:08x}")
+        solve = regs["solve"]
+        check("busy/reached_solve", solve & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_SOLVE,
+              f"SEQ_STATUS {solve:08x}")
+
+        answers = script.answers
+        check("idle/answers", answers is not None,
+              "" if answers else "answers.txt does not match the script")
+        if answers is None:
+            return
+        idle = groups["idle"]["regs"]
+        for name, _ in IDLE_PAIRS:
+            status = idle[name]
+            print(f"  info idle {name}: pslverr {answers[name]}, SEQ_STATUS {status:08x}, "
+                  f"then IRQ_STATUS {idle[f'{name}_irq']:08x}")
+            if answers[name]:
+                check(f"idle/{name}_refused_changed_nothing",
+                      status & (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STOP) == 0,
+                      f"SEQ_STATUS {status:08x}")
+    return analyse
+
+
+# Software commit held by a capture, its point past the capture
+
+HELD_CHAIN = 0
+HELD_SEED = 79
+HELD_START = loop.PERIOD + 4096
+HELD_COMMIT_AT = 1536
+# Past the end of the capture, which starts about 530 beats after the start
+HELD_AHEAD = 4000
+HELD_LANE = 2
+HELD_BEAT = 0x00C0FFEE
+
+
+def held_commit_script():
+    chain = HELD_CHAIN
+    status = chain_reg(chain, "ACT_STATUS")
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, HELD_SEED))
+    script.read(status, 0xF, H.SBD_ACT_STATUS_BANK | ACT_LOADED)
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    lc.align_to_beat(script, HELD_START, ("held", "start"))
+    script.write(H.SBD_REG_SEQ_CMD, START)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, H.SBD_STEP_CAPTURE,
+                2 * HELD_COMMIT_AT, label=("held", "capture"))
+
+    # Commit inside the capture, then a second one and a new COMMIT_BEAT while it is held
+    commit_beat = HELD_START + HELD_COMMIT_AT
+    offset = lc.align_to_beat(script, commit_beat, ("held", "commit"), 2 * HELD_COMMIT_AT)
+    point = commit_beat + HELD_AHEAD
+    script.write(chain_reg(chain, "COMMIT_BEAT"), point)
+    script.write(chain_reg(chain, "COMMIT"), HELD_LANE)
+    script.read(status, 0xF, H.SBD_ACT_STATUS_BANK | H.SBD_ACT_STATUS_PENDING | ACT_LOADED)
+    script.write(chain_reg(chain, "COMMIT"), 0, err=True)
+    script.write(chain_reg(chain, "COMMIT_BEAT"), HELD_BEAT)
+    script.read(chain_reg(chain, "COMMIT_BEAT"), MAX32, HELD_BEAT)
+    script.read(H.SBD_REG_SEQ_STATUS, label=("held", "step"))
+
+    # Around the point: bank from n + 1, pending clear from n + 4, setup phases at n, n + 2, n + 4
+    script.at(point + 1 - offset)
+    script.read(status, 0xF, H.SBD_ACT_STATUS_BANK | H.SBD_ACT_STATUS_PENDING | ACT_LOADED)
+    script.read(status, 0xF, H.SBD_ACT_STATUS_PENDING | ACT_LOADED)
+    script.read(status, 0xF, ACT_LOADED)
+    script.read(H.SBD_REG_IRQ_STATUS, H.SBD_IRQ_LATE_COMMIT(chain), 0)
+    script.read(H.SBD_REG_SEQ_STATUS, label=("held", "at_point"))
+    script.write(H.SBD_REG_SEQ_CMD, STOP)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.STEP_TIMEOUT,
+                label=("held", "idle"))
+    return script
+
+
+def check_held_commit(groups, check, windows):
+    # The ACT_STATUS, COMMIT and LATE_COMMIT answers are compared by the bench as they happen
+    regs = groups["held"]["regs"]
+    step = regs["step"] & H.SBD_SEQ_STATUS_STEP_MASK
+    check("held/in_capture", step == H.SBD_STEP_CAPTURE, f"SEQ_STATUS {regs['step']:08x}")
+    later = regs["at_point"]
+    check("held/point_after_capture", later & H.SBD_SEQ_STATUS_BUSY
+          and later & H.SBD_SEQ_STATUS_STEP_MASK > H.SBD_STEP_CAPTURE,
+          f"SEQ_STATUS {later:08x} at the point")
+
+
+# Software accesses to the chain under initialise
+
+INIT_ACCESS_CHAIN = 3
+INIT_ACCESS_SEED = 80
+INIT_GAIN_LIMIT = 30000
+INIT_TABLE, INIT_ENTRY = 0, 1
+
+
+def init_access_coefficients():
+    return lc.coefficients(lc.RESET_TAPS, INIT_ACCESS_SEED)
+
+
+def init_access_script():
+    chain = INIT_ACCESS_CHAIN
+    coef = init_access_coefficients()
+    gains, slopes = lc.chain_tables(coef, lc.RESET_TAPS, 0)
+    coef_word = lc.coefficient_words(coef)[0]
+    entry = chain << H.SBD_TBL_ADDR_CHAIN_SHIFT | INIT_TABLE << H.SBD_TBL_ADDR_TABLE_SHIFT | INIT_ENTRY
+    script = loop.Script()
+    lr.configure(script)
+    lc.write_coefficients(script, chain, coef)
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_SEQ_CTRL, chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, INIT)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, H.SBD_STEP_INIT,
+                lc.IDLE_TIMEOUT, label=("init", "step"))
+
+    # The values written equal those the chain holds or gets, so only the answers differ
+    script.write_any(chain_reg(chain, "GAIN_LIMIT"), INIT_GAIN_LIMIT, "gain_limit")
+    script.read(chain_reg(chain, "GAIN_LIMIT"), label=("init", "gain_limit"))
+    script.write(H.SBD_REG_MEM_ADDR, mem_addr(chain, H.SBD_MEM_COEF))
+    script.write_any(H.SBD_REG_MEM_DATA, coef_word, "coefficient")
+    script.read(H.SBD_REG_MEM_ADDR, label=("init", "mem_addr"))
+    script.write(H.SBD_REG_TBL_ADDR, entry)
+    script.write(H.SBD_REG_TBL_GAIN, loop.wf.pack_iq(*gains[INIT_TABLE, INIT_ENTRY]))
+    script.write_any(H.SBD_REG_TBL_SLOPE, loop.wf.pack_iq(*slopes[INIT_TABLE, INIT_ENTRY]),
+                     "table")
+    script.read(H.SBD_REG_TBL_ADDR, label=("init", "tbl_addr"))
+    script.write_any(chain_reg(chain, "ACT_TAPS"), H.SBD_RST_ACT_TAPS, "taps")
+    script.write(chain_reg(chain, "COMMIT_BEAT"), 0)
+    script.write_any(chain_reg(chain, "COMMIT"), 0, "commit")
+    script.read(chain_reg(chain, "ACT_STATUS"), label=("init", "act_during"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=("init", "still"))
+
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=("init", "idle"))
+    script.wait(chain_reg(chain, "ACT_STATUS"), H.SBD_ACT_STATUS_PENDING, 0, lc.IDLE_TIMEOUT,
+                label=("init", "no_swap"))
+    script.read(chain_reg(chain, "ACT_STATUS"), label=("init", "act_status"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=("init", "irq"))
+    script.write(chain_reg(chain, "GAIN_LIMIT"), H.SBD_RST_GAIN_LIMIT)
+
+    # Both banks on the DAC, the second through a late commit
+    script.write_any(chain_reg(chain, "ACT_CTRL"), 0, "bypass_clear")
+    lcon.settle_and_dump(script, "first", chain)
+    script.write_any(chain_reg(chain, "COMMIT"), 0, "second_commit")
+    lcon.settle_and_dump(script, "second", chain)
+    script.read(chain_reg(chain, "ACT_STATUS"), label=("second", "act_status"))
+    script.read(chain_reg(chain, "ACT_CTRL"), label=("second", "act_ctrl"))
+    return script
+
+
+def check_init_access(script):
+    def analyse(groups, check, windows):
+        regs = groups["init"]["regs"]
+        still = regs["still"]
+        check("init/accesses_in_initialise", still & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_INIT,
+              f"SEQ_STATUS {still:08x} after the accesses")
+        answers = script.answers
+        check("init/answers", answers is not None,
+              "" if answers else "answers.txt does not match the script")
+        if answers is None:
+            return
+        print("  info answers during initialise: "
+              + ", ".join(f"{name} {'refused' if value else 'taken'}"
+                          for name, value in answers.items()))
+
+        # Whatever the answer, a refused write changes nothing and a taken one shows
+        chain = INIT_ACCESS_CHAIN
+        entry = (chain << H.SBD_TBL_ADDR_CHAIN_SHIFT | INIT_TABLE << H.SBD_TBL_ADDR_TABLE_SHIFT
+                 | INIT_ENTRY)
+        for name, value, refused, taken in (
+                ("gain_limit", regs["gain_limit"], H.SBD_RST_GAIN_LIMIT, INIT_GAIN_LIMIT),
+                ("mem_addr", regs["mem_addr"], mem_addr(chain, H.SBD_MEM_COEF),
+                 mem_addr(chain, H.SBD_MEM_COEF, 1)),
+                ("tbl_addr", regs["tbl_addr"], entry, entry + 1)):
+            answer = {"gain_limit": "gain_limit", "mem_addr": "coefficient",
+                      "tbl_addr": "table"}[name]
+            want = refused if answers[answer] else taken
+            check(f"init/{name}_follows_answer", value == want,
+                  f"read {value:x}, want {want:x} for pslverr {answers[answer]}")
+
+        # Initialise leaves both banks loaded with the tables of the current coefficients
+        act = regs["act_status"]
+        if answers["taps"]:
+            check("init/both_loaded", act & (ACT_LOADED | H.SBD_ACT_STATUS_PENDING) == ACT_LOADED,
+                  f"ACT_STATUS {act:x}")
+        else:
+            print(f"  info ACT_STATUS {act:x} after a taps write taken during initialise")
+        if answers["bypass_clear"]:
+            check("first/bypass_cleared", False, f"bypass clear refused, ACT_STATUS {act:x}")
+            return
+        coef = init_access_coefficients()
+        for tag in ("first", "second"):
+            lcon.check_dac(check, tag, windows.get(tag), chain, coef,
+                           lc.coefficients(lc.RESET_TAPS, INIT_ACCESS_SEED + 1))
+        banks = (act & H.SBD_ACT_STATUS_BANK, groups["second"]["regs"]["act_status"]
+                 & H.SBD_ACT_STATUS_BANK)
+        check("second/swapped", answers["second_commit"] == 0 and banks[0] != banks[1],
+              f"pslverr {answers['second_commit']}, bank {banks[0]} then {banks[1]}")
+    return analyse
+
+
+# Stop in the hold-off between two tries of a capture
+
+HOLDOFF_CHAIN = 1
+HOLDOFF_SEED = 83
+HOLDOFF_CYCLES = 4096
+
+
+def stop_holdoff_script():
+    chain = HOLDOFF_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, HOLDOFF_SEED))
+    for addr in li.DISCARDS.values():
+        script.write(addr, 0)
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    script.write(H.SBD_REG_RETRY, HOLDOFF_CYCLES << H.SBD_RETRY_HOLDOFF_SHIFT | TRIES)
+    script.write(H.SBD_REG_LOW_POWER, MAX32)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, START)
+
+    # The first discard opens the hold-off, and the stop follows within a poll
+    script.wait(H.SBD_REG_DISCARD_LOWPWR, MAX32, 0, lc.ITER_TIMEOUT, not_equal=True,
+                label=("stop", "discarded"))
+    script.write(H.SBD_REG_SEQ_CMD, STOP)
+    script.read(H.SBD_REG_SEQ_STATUS, label=("stop", "stopping"))
+    script.read(H.SBD_REG_BEAT_COUNT, label=("stop", "stop_beat"))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.STEP_TIMEOUT,
+                label=("stop", "idle"))
+    script.read(H.SBD_REG_BEAT_COUNT, label=("stop", "idle_beat"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=("stop", "status"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=("stop", "irq"))
+    for name, addr in li.DISCARDS.items():
+        script.read(addr, label=("stop", name))
+    script.read(chain_reg(chain, "ACT_STATUS"), label=("stop", "act_status"))
+    script.write(H.SBD_REG_LOW_POWER, H.SBD_RST_LOW_POWER)
+    script.write(H.SBD_REG_RETRY, H.SBD_RST_RETRY)
+    lc.read_memory(script, chain, H.SBD_MEM_COEF, 2 * lc.am.COLUMNS, "stop")
+    return script
+
+
+def check_stop_holdoff(groups, check, windows):
+    group = groups["stop"]
+    regs = group["regs"]
+    stopping = regs["stopping"]
+    check("stop/in_capture", stopping & H.SBD_SEQ_STATUS_STOP
+          and stopping & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_CAPTURE,
+          f"SEQ_STATUS {stopping:08x} after the stop")
+    status = regs["status"]
+    check("stop/idle", status & (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STOP
+                                 | H.SBD_SEQ_STATUS_STEP_MASK) == 0, f"SEQ_STATUS {status:08x}")
+    act = regs["act_status"]
+    check("stop/banks", act & 0xF == H.SBD_ACT_STATUS_BANK | ACT_LOADED, f"ACT_STATUS {act:x}")
+    lc.check_coefficients(check, "stop/coefficients", group["words"][H.SBD_MEM_COEF],
+                          lc.coefficients(lc.RESET_TAPS, HOLDOFF_SEED))
+    others = {name: regs[name] for name in li.DISCARDS if name != "lowpwr"}
+    check("stop/low_power_only", regs["lowpwr"] >= 1 and not any(others.values()),
+          f"low power {regs['lowpwr']}, others {others}")
+    skipped = (status & H.SBD_SEQ_STATUS_SKIP_MASK) >> H.SBD_SEQ_STATUS_SKIP_SHIFT
+    print(f"  info stop in the hold-off: idle {regs['idle_beat'] - regs['stop_beat']} cycles "
+          f"after the stop, {regs['lowpwr']} of {TRIES} tries discarded, engine bits "
+          f"{li.names(regs['irq'] & li.ENGINE)}, skip field {skipped:x}")
+
+
+# Mode and chain changes while an iteration runs
+
+SWITCH_CHAINS = (1, 2, 3)
+SWITCH_SEED = 84
+SWITCH_MASK = 0b0110
+SWITCH_TO = 3
+SWITCH_LOOK = 4000
+
+
+def switch_step(script, tag, step, name):
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, step, lc.ITER_TIMEOUT,
+                label=(tag, name))
+
+
+def mode_switch_script():
+    script = loop.Script()
+    lr.configure(script)
+    for chain in SWITCH_CHAINS:
+        lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, SWITCH_SEED + chain))
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+
+    # Single iteration on chain 1, the chain field rewritten in its capture
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | 1 << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, START)
+    switch_step(script, "single", H.SBD_STEP_CAPTURE, "capture")
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE
+                 | SWITCH_TO << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    switch_step(script, "single", H.SBD_STEP_SOLVE, "solve")
+    script.write(H.SBD_REG_SEQ_CMD, STOP)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.STEP_TIMEOUT,
+                label=("single", "idle"))
+
+    # Continuous mode switched to a single iteration on another chain in the first capture
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS
+                 | SWITCH_MASK << H.SBD_SEQ_CTRL_MASK_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, START)
+    switch_step(script, "continuous", H.SBD_STEP_CAPTURE, "capture")
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE
+                 | SWITCH_TO << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    switch_step(script, "continuous", H.SBD_STEP_SOLVE, "solve")
+    script.wait(H.SBD_REG_IRQ_STATUS, li.ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
+                label=("continuous", "event"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=("continuous", "irq"))
+    script.at(script.cycle + SWITCH_LOOK)
+    script.read(H.SBD_REG_SEQ_STATUS, label=("continuous", "next"))
+    script.write(H.SBD_REG_SEQ_CMD, STOP)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.ITER_TIMEOUT,
+                label=("continuous", "idle"))
+    return script
+
+
+def check_mode_switch(groups, check, windows):
+    def chain_of(value):
+        return field(value, H.SBD_SEQ_STATUS_CHAIN_MASK, H.SBD_SEQ_STATUS_CHAIN_SHIFT)
+
+    single = groups["single"]["regs"]
+    check("single/keeps_chain", chain_of(single["capture"]) == 1 and chain_of(single["solve"]) == 1,
+          f"SEQ_STATUS {single['capture']:08x} in capture, {single['solve']:08x} in solve")
+
+    regs = groups["continuous"]["regs"]
+    first = chain_of(regs["capture"])
+    check("continuous/first_in_mask", SWITCH_MASK >> first & 1, f"chain {first}")
+    check("continuous/keeps_chain", chain_of(regs["solve"]) == first,
+          f"SEQ_STATUS {regs['solve']:08x} in solve, chain {first} selected")
+    bits = regs["irq"] & li.ENGINE
+    check("continuous/finished", bits & H.SBD_IRQ_ITER_DONE
+          and not bits & (H.SBD_IRQ_SKIPPED | H.SBD_IRQ_PIVOT_FAIL | H.SBD_IRQ_ALIGN_FAIL),
+          li.names(bits))
+    following = regs["next"]
+    print(f"  info {SWITCH_LOOK} cycles after the iteration on chain {first}: SEQ_STATUS "
+          f"{following:08x} (busy {int(bool(following & H.SBD_SEQ_STATUS_BUSY))}, chain "
+          f"{chain_of(following)}, step {following & H.SBD_SEQ_STATUS_STEP_MASK})")
+
+
+# COMMIT_BEAT written while the engine commits on the chain
+
+BEAT_CHAIN = 2
+BEAT_SEED = 85
+# Both points lie in the past, so a swap that took either would be late
+OLD_BEAT, NEW_BEAT = 0, 5
+SWAP_WAIT = H.SBD_COMMIT_LEAD_MAX + 64
+
+
+def engine_beat_script():
+    chain = BEAT_CHAIN
+    status = chain_reg(chain, "ACT_STATUS")
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, BEAT_SEED))
+    script.read(status, 0xF, H.SBD_ACT_STATUS_BANK | ACT_LOADED)
+    script.write(chain_reg(chain, "COMMIT_BEAT"), OLD_BEAT)
+    script.write(H.SBD_REG_COMMIT_LEAD, H.SBD_COMMIT_LEAD_MAX)
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, START)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, H.SBD_STEP_COMMIT,
+                lc.ITER_TIMEOUT, label=("commit", "at_commit"))
+    script.write(chain_reg(chain, "COMMIT_BEAT"), NEW_BEAT)
+    script.read(chain_reg(chain, "COMMIT_BEAT"), MAX32, NEW_BEAT)
+    script.read(status, label=("commit", "pending"))
+    script.wait(status, H.SBD_ACT_STATUS_BANK, 0, SWAP_WAIT, label=("commit", "swapped"))
+    script.read(H.SBD_REG_IRQ_STATUS, H.SBD_IRQ_LATE_COMMIT(chain), 0)
+    script.wait(H.SBD_REG_IRQ_STATUS, li.ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
+                label=("commit", "event"))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=("commit", "idle"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=("commit", "irq"))
+    script.read(chain_reg(chain, "COMMIT_BEAT"), MAX32, NEW_BEAT)
+    return script
+
+
+def check_engine_beat(groups, check, windows):
+    # COMMIT_BEAT and the late bit are compared by the bench as they are read
+    group = groups["commit"]
+    regs, cycles = group["regs"], group["cycles"]
+    check("commit/engine_pending", regs["pending"] & H.SBD_ACT_STATUS_PENDING,
+          f"ACT_STATUS {regs['pending']:x} in commit")
+    delay = cycles["swapped"] - cycles["at_commit"]
+    check("commit/swap_within_lead", delay <= SWAP_WAIT, f"bank changed {delay} cycles on")
+    bits = regs["irq"]
+    check("commit/iteration_done", bits & H.SBD_IRQ_ITER_DONE
+          and not bits & H.SBD_IRQ_LATE_COMMIT(BEAT_CHAIN), f"IRQ_STATUS {bits:08x}")
+
+
 CASES = {
     "edge_stop_idle": (stop_idle_script, lambda script: check_stop_idle),
     "edge_mem_end": (mem_end_script, lambda script: check_mem_end),
     "edge_commit_beat_pending": (commit_beat_script, check_commit_beat),
     "edge_setup_in_reset": (setup_reset_script, lambda script: check_setup_reset),
     "edge_verify_skip": (verify_skip_script, lambda script: check_verify_skip),
+    "edge_cmd_pairs": (cmd_pairs_script, check_cmd_pairs),
+    "edge_held_commit": (held_commit_script, lambda script: check_held_commit),
+    "edge_init_access": (init_access_script, check_init_access),
+    "edge_stop_holdoff": (stop_holdoff_script, lambda script: check_stop_holdoff),
+    "edge_mode_switch": (mode_switch_script, lambda script: check_mode_switch),
+    "edge_engine_commit_beat": (engine_beat_script, lambda script: check_engine_beat),
 }
 
 
@@ -413,6 +861,7 @@ def run_case(binary, name):
     checker = make_checker(script)
 
     def analyse(groups, check, folder):
+        script.answers = loop.read_answers(folder, script)
         checker(groups, check, dict(zip(script.dump_tags, loop.read_dumps(folder))))
 
     return lc.run_script(binary, name, script, analyse)
