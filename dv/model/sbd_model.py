@@ -690,16 +690,22 @@ class _Segment:
             self.chain_out.append((x, stage_alloc, ctrl, thr2))
 
     def _check_stable(self, x, en, entry, alloc_cycle, thr, gain, ctrl, k, stage):
-        """Refuse blocks whose result depends on when the search samples T, g or W."""
-        changed = en & ((thr[entry] != thr[alloc_cycle]) | (gain[entry] != gain[alloc_cycle])
-                        | ((ctrl[entry] ^ ctrl[alloc_cycle]) & 0x30 != 0))
+        """Refuse blocks whose result depends on when the search samples T or g.
+
+        A block takes the window at its entry, as it takes the enable bit. A
+        window change is accepted two cycles after both stages are off, while
+        the last enabled blocks are still in the search, and we give those
+        blocks the window they were enabled with.
+        """
+        changed = en & ((thr[entry] != thr[alloc_cycle]) | (gain[entry] != gain[alloc_cycle]))
         if not changed.any():
             return
         p = np.concatenate([np.zeros(4, np.int64), power(x), np.zeros(10, np.int64)])
         for j in np.nonzero(changed)[0]:
             outcomes = []
+            W = ((ctrl[entry[j]] >> 4) & 3) + 1
             for cyc in (entry[j], alloc_cycle[j]):
-                T, W = thr[cyc], ((ctrl[cyc] >> 4) & 3) + 1
+                T = thr[cyc]
                 seg = p[6 * j:6 * j + 14]
                 q = qualify(seg, T, W)[4:10]
                 pw = np.where(q, seg[4:10], -1)
@@ -709,9 +715,9 @@ class _Segment:
                                  tuple(int(a) for a in alpha) if q.any() else None))
             if outcomes[0] != outcomes[1]:
                 raise ModelError(
-                    f"chain {k} stage {stage + 1} block {j}: a threshold, gain or window "
-                    "write lands while the block is in the search, so write them at "
-                    "least 36 cycles after disabling the stage")
+                    f"chain {k} stage {stage + 1} block {j}: a threshold or gain write "
+                    "lands while the block is in the search, so write them at least "
+                    "36 cycles after disabling the stage")
 
     def actuator_and_events(self):
         L = self.L

@@ -596,3 +596,26 @@ def test_threshold_write_during_search_is_refused_by_the_model():
     with pytest.raises(sm.ModelError):
         case(0)
     assert case(36)["dac_data"][:, 0].any()
+
+
+def test_window_change_after_disable_keeps_the_entry_window():
+    def case(window_write):
+        seq = Seq()
+        seq.add(wf.pulse_cmds(0, wf.cfr_pulse(), 0))
+        seq.w(ca(0, sm.REG_CFR_THR1), 10000)
+        seq.w(ca(0, sm.REG_CFR_CTRL), 1)
+        disable = seq.cycle + 20
+        disable += disable % 2
+        seq.at(disable)
+        seq.w(ca(0, sm.REG_CFR_CTRL), 0)
+        if window_write:
+            seq.w(ca(0, sm.REG_CFR_CTRL), 0x30)
+        tvalid, tdata = quiet(disable + 300)
+        # last sample of the last enabled block, a larger one four samples on
+        tdata[disable - 1, 0, 2] = (14000, 0)
+        tdata[disable + 1, 0, 0] = (0, 15500)
+        return sm.SbdModel().run(tvalid, tdata, seq.cmds)["dac_data"], disable
+
+    (kept, disable), (changed, _) = case(False), case(True)
+    assert tuple(kept[disable - 1 + LAT, 0, 2]) != (14000, 0)
+    assert np.array_equal(kept, changed)

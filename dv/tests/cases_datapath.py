@@ -6,9 +6,9 @@ from cases_directed import (ACT_CTRL, ACT_STATUS, ACT_TAPS, CFR_CTRL, CFR_DROP1,
                             COMMIT_BEAT,
                             DP_LAT, GAIN_UNITY, IRQ_ENABLE, IRQ_STATUS, LANES, NAME_OFS,
                             PULSE_ADDR, PULSE_DATA, TBL_ADDR, TBL_GAIN, TBL_SLOPE, Case,
-                            cfr_pulse, commit, first_bank, load_pulse, load_tables, reg, require,
-                            smooth_tables, spec_actuator, spec_alpha, spec_isolated, status_read,
-                            word)
+                            apb_value, cfr_pulse, cfr_setup, commit, first_bank, load_pulse,
+                            load_tables, reg, require, smooth_tables, spec_actuator, spec_alpha,
+                            spec_isolated, spec_qualified, status_read, word)
 from sbd_model import cfr_stage
 
 # Every index tap 0 to 3 and every data tap, table t in bits [4t+3:4t]
@@ -825,6 +825,314 @@ def pulse_alloc_write():
     return case.finish()
 
 
+
+# Window changes and qualification at the enable edges
+
+def polar(amplitude, angle):
+    return round(amplitude * np.cos(angle)), round(amplitude * np.sin(angle))
+
+
+def spec_stage_drops(x, T, windows, enabled):
+    """Drops of one stage searching x, with the window and enable of every block."""
+    p = x[:, 0] * x[:, 0] + x[:, 1] * x[:, 1]
+    n = len(p)
+    at = lambda i: int(p[i]) if 0 <= i < n else 0
+    free_from = [0] * 6
+    drops = 0
+    for j in range(n // 6):
+        if not enabled[j]:
+            continue
+        W = windows[j]
+        count = sum(1 for i in range(6 * j, 6 * j + 6)
+                    if at(i) > T * T and all(at(i) > at(i - k) for k in range(1, W + 1))
+                    and all(at(i) >= at(i + k) for k in range(1, W + 1)))
+        if not count:
+            continue
+        gen = next((g for g in range(6) if free_from[g] <= j), None)
+        if gen is None:
+            drops += count
+        else:
+            free_from[gen] = j + 26
+            drops += count - 1
+    return drops
+
+
+def window_after_disable():
+    """Window changed two cycles after both stages are disabled, both on again two cycles later."""
+    case = Case(1700, 44)
+    pulse = cfr_pulse()
+    for k in range(CHAINS):
+        load_pulse(case, k, pulse)
+    T1, T2 = 20000, 10000
+    big, small = 25000, 15000
+
+    # chain: old window, new window, every generator of both stages busy at the change
+    config = [(1, 4, False), (4, 1, False), (2, 3, True), (3, 2, True)]
+    for k, (old, _, _) in enumerate(config):
+        case.write(reg(k, CFR_THR1), T1)
+        case.write(reg(k, CFR_THR2), T2)
+        case.write(reg(k, CFR_CTRL), (old - 1) << 4)
+
+    # Enabling with another window in the same write is refused
+    case.write(reg(0, CFR_CTRL), 0x33, err=True)
+    case.read(reg(0, CFR_CTRL), 0x00)
+    start = case.now + 2
+    enables = [case.write(reg(k, CFR_CTRL), (old - 1) << 4 | 3)
+               for k, (old, _, _) in enumerate(config)]
+    case.noise(range(CHAINS), start, case.cycles - DP_LAT - 20, 2500)
+
+    disables = []
+    pairs = []
+    D0 = case.now + 110
+    for k, (old, new, busy) in enumerate(config):
+        D = D0 + 9 * k
+        disables.append(D)
+        case.write(reg(k, CFR_CTRL), (old - 1) << 4, at=D)
+        case.write(reg(k, CFR_CTRL), (new - 1) << 4, at=D + 2)
+        case.write(reg(k, CFR_CTRL), (new - 1) << 4 | 3, at=D + 4)
+        case.read(reg(k, CFR_CTRL), (new - 1) << 4 | 3, at=D + 6)
+        gap = max(old, new)
+
+        # Last enabled blocks (every generator taken on two chains), a peak in the disabled
+        # blocks and a pair that the two windows qualify differently
+        for amplitude, last, first in ((big, (D - 1) // 2, (D + 5) // 2),
+                                       (small, (D - 69) // 2, (D - 63) // 2)):
+            for i in range(6 if busy else 1):
+                scale = 1 + 0.015 * i
+                case.put(k, 6 * (last - i) + 5, polar(amplitude * scale, 0.9 * i + k))
+            case.put(k, 6 * (first - 1) + 1, polar(amplitude, 2.0 + k))
+            later = (D + 5) // 2 + (40 if amplitude == big else 60)
+            for block in (first, later):
+                sample = 6 * block + 4
+                case.put(k, sample, polar(amplitude * 0.97, 0.4 * block))
+                case.put(k, sample + gap, polar(amplitude * 1.05, 0.4 * block + 1.3))
+                pairs.append((k, sample, gap, old, new))
+    require(case.now + 140 < case.cycles - DP_LAT - 40, "window changes do not fit")
+
+    case.skip_to(case.cycles - 40)
+    for k in range(CHAINS):
+        for offset in (CFR_DROP1, CFR_DROP2, CFR_RESID):
+            case.read(reg(k, offset))
+
+    def check(result):
+        for k, sample, gap, old, new in pairs:
+            x = case.stream(k)
+            p = x[:, 0] * x[:, 0] + x[:, 1] * x[:, 1]
+            seen = [spec_qualified(p[sample - 8:sample + 9], 1, W)[8] for W in (old, new)]
+            require(seen[0] != seen[1], f"chain {k}: both windows treat the pair at {sample} alike")
+        end = case.cycles - 40
+        for k, (old, new, _) in enumerate(config):
+            x = case.stream(k)
+            blocks = len(x) // 6
+            first_beat = 2 * np.arange(blocks)
+            D = disables[k]
+            enabled = ((first_beat >= enables[k]) & (first_beat < D)) | (first_beat >= D + 4)
+            windows = np.where(first_beat < D, old, new)
+            want = spec_stage_drops(x, T1, windows, enabled)
+            got = apb_value(result, case, end + 6 * k, reg(k, CFR_DROP1))
+            require(got == want, f"chain {k} CFR_DROP1 model {got}, spec {want}")
+        require(apb_value(result, case, end + 12, reg(2, CFR_DROP1)) > 0,
+                "chain 2 drops no stage 1 peak while its generators are busy")
+    case.checks.append(check)
+    return case.finish()
+
+
+def window_in_search():
+    """Window changed two cycles after the disable, before the last enabled block leaves the search.
+
+    The last enabled block holds a peak with a larger sample two or four samples after it,
+    in the first disabled block, so windows 1 and 4 qualify it differently. We expect
+    the window the block was enabled with.
+    """
+    case = Case(2000, 45)
+    pulse = cfr_pulse()
+    for k in range(CHAINS):
+        load_pulse(case, k, pulse)
+    T = 10000
+
+    # chain: stage, window before the first change, window after it
+    config = [(1, 1, 4), (1, 4, 1), (2, 1, 4), (2, 4, 1)]
+    for k, (stage, first, _) in enumerate(config):
+        case.write(reg(k, CFR_THR1 if stage == 1 else CFR_THR2), T)
+        case.write(reg(k, CFR_CTRL), (first - 1) << 4)
+        case.write(reg(k, CFR_CTRL), (first - 1) << 4 | stage)
+    start = case.now + 2
+    case.noise(range(CHAINS), start, case.cycles - DP_LAT - 20, 2000)
+
+    # Disables at even and odd cycles, the other parity and direction in the second round
+    peaks = []
+    base = start + 100
+    for round_, gap in enumerate((4, 2)):
+        for k, (stage, first, second) in enumerate(config):
+            old, new = (first, second) if round_ == 0 else (second, first)
+            D = base + 8 * k + ((k + round_) & 1)
+            case.write(reg(k, CFR_CTRL), (old - 1) << 4, at=D)
+            case.write(reg(k, CFR_CTRL), (new - 1) << 4, at=D + 2)
+            case.write(reg(k, CFR_CTRL), (new - 1) << 4 | stage, at=D + 4)
+            last = (D - 1) // 2 if stage == 1 else (D - 69) // 2
+            sample = 6 * last + 5
+            value = polar(14000, 0.8 * k + round_)
+            case.put(k, sample, value)
+            case.put(k, sample + gap, polar(15500, 0.8 * k + round_ + 2.0))
+            peaks.append((k, sample, value, gap > old))
+        base += 300
+    require(case.now + 100 < case.cycles - DP_LAT - 40, "window changes do not fit")
+
+    case.skip_to(case.cycles - 30)
+    for k, (stage, _, _) in enumerate(config):
+        case.read(reg(k, CFR_DROP1), 0)
+        case.read(reg(k, CFR_DROP2))
+        case.read(reg(k, CFR_RESID))
+
+    def check(result):
+        for chain, sample, value, landed in peaks:
+            beat, lane = divmod(sample, LANES)
+            out = tuple(int(v) for v in result["dac_data"][beat + DP_LAT, chain, lane])
+            want = spec_isolated(value, T, GAIN_UNITY, pulse[64]) if landed else value
+            require(out == tuple(want), f"chain {chain} peak at beat {beat}: model {out}, "
+                    f"spec {tuple(want)}")
+        end = case.cycles - 30
+        for k in (2, 3):
+            drop2 = apb_value(result, case, end + 6 * k + 2, reg(k, CFR_DROP2))
+            resid = apb_value(result, case, end + 6 * k + 4, reg(k, CFR_RESID))
+            require(drop2 == resid, f"chain {k} stage 2 drops {drop2 - resid}, spec 0")
+    case.checks.append(check)
+    return case.finish()
+
+
+# The most negative pulse tap pair, so six generators sum past 2^35
+EXTREMES = [(-32768, -32768), (32767, 32767), (-32768, 32767), (32767, -32768),
+            (-32768, 0), (0, -32768), (32767, 0), (0, 32767)]
+
+
+def alpha_extremes():
+    """Full-scale corners at threshold 0 and gain 0xFFFF, six generators summed past 2^35."""
+    case = Case(1900, 46)
+    flat = np.tile(np.array([(32767, -32768)], np.int64), (128, 1))
+    spike = np.zeros((128, 2), np.int64)
+    spike[64] = (-32768, -32768)
+
+    # chain: CFR_CTRL, T1, T2, pulse
+    config = [(0x31, 0, None, flat), (0x02, None, 0, flat[:, ::-1]), (0x13, 0, 0, flat),
+              (0x21, 1, None, spike)]
+    for k, (ctrl, thr1, thr2, pulse) in enumerate(config):
+        load_pulse(case, k, pulse)
+    for k, (ctrl, thr1, thr2, pulse) in enumerate(config):
+        cfr_setup(case, k, ctrl, thr1, thr2, 0xFFFF, 0xFFFF)
+        if ctrl & 2:
+            case.bounds.append((k, thr2))
+    start = case.now + 4
+    stop = case.cycles - DP_LAT - 40
+    case.tvalid[start:stop, :] = True
+
+    # Groups of six peaks in consecutive blocks, one corner per group and then mixed
+    first = start // 2 + 6
+    groups = [[EXTREMES[g]] * 6 for g in range(len(EXTREMES))] + [EXTREMES[:6], EXTREMES[2:]]
+    peaks = []
+    for g, values in enumerate(groups):
+        block = first + 28 * g
+        for i, value in enumerate(values):
+            for k in range(CHAINS):
+                sample = 6 * (block + i) + (g + k) % 6
+                case.put(k, sample, value)
+                peaks.append((k, sample, value))
+    require(2 * (first + 28 * len(groups)) < stop, "peak groups do not fit")
+
+    case.skip_to(case.cycles - 30)
+    for k in range(CHAINS):
+        case.read(reg(k, CFR_DROP1), 0 if k in (0, 3) else None)
+        case.read(reg(k, CFR_DROP2))
+        case.read(reg(k, CFR_RESID))
+
+    def check(result):
+        aI, aQ = spec_alpha(-32768, -32768, 0, 0xFFFF)
+        total = 6 * (aI * 32767 - aQ * -32768)
+        require(abs(total) >= 1 << 35, f"six generators sum to {total}, below 2^35")
+        for k, sample, value in peaks:
+            if k != 3:
+                continue
+            beat, lane = divmod(sample, LANES)
+            out = tuple(int(v) for v in result["dac_data"][beat + DP_LAT, k, lane])
+            want = spec_isolated(value, 1, 0xFFFF, spike[64])
+            require(out == tuple(want), f"chain 3 peak {value}: model {out}, spec {want}")
+        for k in (0, 2):
+            out = result["dac_data"][:, k].reshape(-1, 2)
+            for rail in (32767, -32768):
+                require((out[:, 0] == rail).sum() > 50, f"chain {k} I never saturates at {rail}")
+    case.checks.append(check)
+    return case.finish()
+
+
+def qualify_edges():
+    """Neighbours in a disabled block, at the edge of the window, decide the qualification.
+
+    At an enable, the first sample of the first enabled block has a larger or equal
+    sample W samples before it, so it never qualifies. At a disable, the last sample
+    of the last enabled block has one W samples after it, and qualifies only on a tie.
+    """
+    case = Case(1900, 47)
+    pulse = cfr_pulse()
+    for k in range(CHAINS):
+        load_pulse(case, k, pulse)
+    T = 10000
+
+    # Chain k has window k + 1, stage 1 on chains 0 and 1 and stage 2 on chains 2 and 3
+    stages = [1, 1, 2, 2]
+    for k in range(CHAINS):
+        case.write(reg(k, CFR_THR1 if stages[k] == 1 else CFR_THR2), T)
+        case.write(reg(k, CFR_CTRL), k << 4)
+    start = case.now + 2
+    case.noise(range(CHAINS), start, case.cycles - DP_LAT - 20, 2000)
+
+    writes = []
+    peaks = []
+    base = start + 90
+    for round_, tie in enumerate((False, True)):
+        for k in range(CHAINS):
+            W, stage = k + 1, stages[k]
+            lead = 0 if stage == 1 else 68
+            E = base + 10 * k + ((k + round_) & 1)
+            D = E + 41
+            writes += [(E, k, k << 4 | stage), (D, k, k << 4)]
+            angle = 0.6 * k + 1.7 * round_
+            value = polar(14000, angle)
+            other = (-value[1], value[0]) if tie else polar(15000, angle + 2.2)
+
+            # First sample of the first enabled block, last of the last one
+            enabled = (E - lead + 1) // 2
+            case.put(k, 6 * enabled, value)
+            case.put(k, 6 * enabled - W, other)
+            peaks.append((k, 6 * enabled, value, False))
+            last = (D - lead - 1) // 2
+            case.put(k, 6 * last + 5, value)
+            case.put(k, 6 * last + 5 + W, other)
+            peaks.append((k, 6 * last + 5, value, tie))
+        base += 260
+    for cycle, k, value in sorted(writes):
+        case.write(reg(k, CFR_CTRL), value, at=cycle)
+    require(case.now + 100 < case.cycles - DP_LAT - 40, "enable edges do not fit")
+
+    case.skip_to(case.cycles - 30)
+    for k in range(CHAINS):
+        case.read(reg(k, CFR_DROP1), 0)
+        case.read(reg(k, CFR_DROP2))
+        case.read(reg(k, CFR_RESID))
+
+    def check(result):
+        for chain, sample, value, landed in peaks:
+            beat, lane = divmod(sample, LANES)
+            out = tuple(int(v) for v in result["dac_data"][beat + DP_LAT, chain, lane])
+            want = spec_isolated(value, T, GAIN_UNITY, pulse[64]) if landed else value
+            require(out == tuple(want), f"chain {chain} peak at beat {beat} lane {lane}: "
+                    f"model {out}, spec {tuple(want)}")
+        end = case.cycles - 30
+        for k in (2, 3):
+            drop2 = apb_value(result, case, end + 6 * k + 2, reg(k, CFR_DROP2))
+            resid = apb_value(result, case, end + 6 * k + 4, reg(k, CFR_RESID))
+            require(drop2 == resid, f"chain {k} stage 2 drops {drop2 - resid}, spec 0")
+    case.checks.append(check)
+    return case.finish()
+
 CASES = [
     ("dir_swap_taps", swap_taps),
     ("dir_commit_edges", commit_edges),
@@ -839,4 +1147,8 @@ CASES = [
     ("dir_settings_after_disable", settings_after_disable),
     ("dir_taps_in_flight", taps_in_flight),
     ("dir_pulse_alloc_write", pulse_alloc_write),
+    ("dir_window_after_disable", window_after_disable),
+    ("dir_window_in_search", window_in_search),
+    ("dir_alpha_extremes", alpha_extremes),
+    ("dir_qualify_edges", qualify_edges),
 ]
