@@ -138,6 +138,24 @@ Top-level cases
    * - ``dir_pulse_alloc_write``
      - a pulse write in the allocation cycle to tap 0, 1, 2 or 3, the first taps
        the generator plays, of either stage
+   * - ``dir_window_after_disable``
+     - both stages disabled, the window changed two cycles later and both
+       stages enabled again two cycles after that, for windows 1 to 4 in both
+       directions and with every generator of both stages busy on two chains.
+       The first enabled blocks hold pairs of peaks that the two windows
+       qualify differently, and an enable written together with a new window
+       is refused
+   * - ``dir_window_in_search``
+     - the same change with a peak in the last enabled block that windows 1
+       and 4 qualify differently, expected with the window the block was
+       enabled with (see below)
+   * - ``dir_alpha_extremes``
+     - full-scale corners at threshold 0 and gain 0xFFFF, so that ``alpha``
+       reaches its largest parts, and six generators of a pulse at
+       (32767, -32768) whose sum passes 2^35 and saturates the stage output
+   * - ``dir_qualify_edges``
+     - a larger or equal sample exactly W samples away, in a disabled block,
+       at an enable and at a disable of either stage, for windows 1 to 4
    * - ``dir_shadow_refusals``
      - after a reset that keeps known tables in both banks, bank 1 alone is
        loaded and committed. With bypass clear a ``COMMIT`` is refused and
@@ -158,6 +176,22 @@ together with ``dir_act_edges``, ``dir_bypass_switch``, ``dir_bank_swap``,
 ``reset_actuator``, and the actuator proof was rerun. In a trial with only
 the data taps delayed and the index taps taken at the input,
 ``dir_taps_in_flight`` failed, so the case covers both uses of the taps.
+
+The interface specification accepts a window change two cycles after both
+stages are disabled, while the last enabled block of each stage is still in
+the search, and it does not say which window that block uses. The reference
+model gives it the window it was enabled with, as for the enable bit. The
+design uses the new window, so ``dir_window_in_search`` fails and is listed as
+a known failure until the specification settles the rule. When the case is
+replayed against the model with the window taken four or more cycles after
+the block enters the search, the design matches it in every cycle.
+``dir_window_after_disable`` keeps the last enabled blocks to peaks that both
+windows treat alike, and it passes. The four new cases were run with
+``run.py --only`` together with ``model_checks``, ``dir_windows``,
+``dir_enable_toggle``, ``dir_enable_edges``, ``dir_settings_after_disable``,
+``dir_drops``, ``dir_isolated_peak``, ``cfr_overload_lanes`` and
+``soak_traffic_2719``, which all pass with the changed model. The other cases
+were not rerun.
 
 These cases and the ``m_obs_sel`` check of ``tb_top`` were run with
 ``run.py --only``, together with ``dir_reset_traffic``, ``dir_apb_in_reset``,
