@@ -156,6 +156,10 @@ Top-level cases
    * - ``dir_qualify_edges``
      - a larger or equal sample exactly W samples away, in a disabled block,
        at an enable and at a disable of either stage, for windows 1 to 4
+   * - ``dir_pulse_alloc_both``
+     - both stages disabled at once, so that their last enabled blocks
+       allocate in the same cycle, and a pulse write in that cycle which
+       both generators play, or one cycle later, which is refused
    * - ``dir_shadow_refusals``
      - after a reset that keeps known tables in both banks, bank 1 alone is
        loaded and committed. With bypass clear a ``COMMIT`` is refused and
@@ -186,12 +190,15 @@ a known failure until the specification settles the rule. When the case is
 replayed against the model with the window taken four or more cycles after
 the block enters the search, the design matches it in every cycle.
 ``dir_window_after_disable`` keeps the last enabled blocks to peaks that both
-windows treat alike, and it passes. The four new cases were run with
-``run.py --only`` together with ``model_checks``, ``dir_windows``,
-``dir_enable_toggle``, ``dir_enable_edges``, ``dir_settings_after_disable``,
-``dir_drops``, ``dir_isolated_peak``, ``cfr_overload_lanes`` and
-``soak_traffic_2719``, which all pass with the changed model. The other cases
-were not rerun.
+windows treat alike, and it passes. With a copy of the model that reads the
+samples of disabled blocks as zero, the checks of ``dir_qualify_edges`` and
+``dir_window_in_search`` against the design description fail, so both cases
+catch a search that loses the neighbours of an enabled block. The five new
+cases were run with ``run.py --only`` together with ``model_checks``,
+``dir_windows``, ``dir_enable_toggle``, ``dir_enable_edges``,
+``dir_settings_after_disable``, ``dir_drops``, ``dir_isolated_peak``,
+``dir_pulse_alloc_write``, ``cfr_overload_lanes`` and ``soak_traffic_2719``,
+which all pass with the changed model. The other cases were not rerun.
 
 These cases and the ``m_obs_sel`` check of ``tb_top`` were run with
 ``run.py --only``, together with ``dir_reset_traffic``, ``dir_apb_in_reset``,

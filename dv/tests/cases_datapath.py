@@ -1133,6 +1133,64 @@ def qualify_edges():
     case.checks.append(check)
     return case.finish()
 
+
+def pulse_alloc_both():
+    """Both stages allocate in one cycle after a disable, and a pulse write in that cycle."""
+    case = Case(2100, 48)
+    pulse = cfr_pulse()
+    for k in range(CHAINS):
+        load_pulse(case, k, pulse)
+    T1, T2 = 16000, 8000
+    first, second = (17000, 6500), (-9000, 7000)
+    for k in range(CHAINS):
+        case.write(reg(k, CFR_THR1), T1)
+        case.write(reg(k, CFR_THR2), T2)
+    case.tvalid[case.now:case.cycles - DP_LAT, :] = True
+
+    # chain: tap written, new value, written in the allocation cycle (else one cycle late)
+    probes = [(0, (30000, -20000), True), (2, (-25000, 9000), True),
+              (1, (12000, 31000), True), (3, (-30000, -30000), False)]
+    landed = []
+    for k, (tap, value, accepted) in enumerate(probes):
+        case.skip_to(case.now + 20)
+        E = case.write(reg(k, CFR_CTRL), 3)
+        D = E + 80 + (k & 1)
+        last1, last2 = (D - 1) // 2, (D - 69) // 2
+        alloc = 2 * last1 + DROP1_EVENT
+        require(alloc == 2 * last2 + DROP2_EVENT, "the stages allocate in different cycles")
+        P1, P2 = 6 * last1 + k, 6 * last2 + 5 - k
+        case.put(k, P1, first)
+        case.put(k, P2, second)
+        case.write(reg(k, CFR_CTRL), 0, at=D)
+        case.write(PULSE_ADDR, k << 12 | tap, at=alloc - 2)
+        case.write(PULSE_DATA, word(value), err=not accepted, at=alloc if accepted else alloc + 1)
+        for sample, peak, T in ((P1, first, T1), (P2, second, T2)):
+            landed.append((k, sample - 64 + tap, spec_alpha(*peak, T, GAIN_UNITY),
+                           value if accepted else tuple(pulse[tap]), tuple(pulse[tap])))
+    case.skip_to(case.now + 20)
+    for k, (tap, value, accepted) in enumerate(probes):
+        case.write(PULSE_ADDR, k << 12 | tap)
+        case.read(PULSE_DATA, word(value if accepted else pulse[tap]))
+
+    case.skip_to(case.cycles - 30)
+    for k in range(CHAINS):
+        case.read(reg(k, CFR_DROP1), 0)
+        case.read(reg(k, CFR_DROP2), 0)
+
+    def check(result):
+        for k, sample, (aI, aQ), tap, old in landed:
+            want = []
+            for h in (tap, old, (0, 0)):
+                sI = aI * int(h[0]) - aQ * int(h[1])
+                sQ = aI * int(h[1]) + aQ * int(h[0])
+                want.append(((-sI + (1 << 14)) >> 15, (-sQ + (1 << 14)) >> 15))
+            require(want[0] != want[2], f"chain {k}: the tap at sample {sample} would not show")
+            beat, lane = divmod(sample, LANES)
+            out = tuple(int(v) for v in result["dac_data"][beat + DP_LAT, k, lane])
+            require(out == want[0], f"chain {k} sample {sample}: model {out}, spec {want[0]}")
+    case.checks.append(check)
+    return case.finish()
+
 CASES = [
     ("dir_swap_taps", swap_taps),
     ("dir_commit_edges", commit_edges),
@@ -1151,4 +1209,5 @@ CASES = [
     ("dir_window_in_search", window_in_search),
     ("dir_alpha_extremes", alpha_extremes),
     ("dir_qualify_edges", qualify_edges),
+    ("dir_pulse_alloc_both", pulse_alloc_both),
 ]
