@@ -44,7 +44,7 @@ Case folder
    * - ``reads.txt``, ``answers.txt``, ``dump.txt``
      - ``tb_loop``
      - written by the bench: every read and finished wait, the answer of every ``WANY``
-       write, and the dump windows
+       write and ``RANY`` read, and the dump windows
 
 Commands
 ~~~~~~~~
@@ -84,6 +84,10 @@ Addresses and data are hexadecimal, cycles and lengths decimal.
      - ``tb_loop``
      - write whose ``pslverr`` is logged to ``answers.txt`` and not compared, for an answer
        that the script cannot know in advance and that the case checks afterwards
+   * - ``RANY cycle addr``
+     - ``tb_loop``
+     - read whose ``pslverr`` is logged to ``answers.txt`` and not compared, with
+       ``prdata`` logged to ``reads.txt`` as for every read
    * - ``DUMP cycle length chains``
      - ``tb_loop``
      - log the DAC beat and the PA outputs of the chains in the mask for ``length`` cycles

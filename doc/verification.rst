@@ -559,6 +559,19 @@ beat late, ``SKIPPED`` not expected, two tries expected). ``edge_mem_end`` and
 ``edge_setup_in_reset`` failed at first, and the register block was mended
 for them. Neither is listed as a known failure.
 
+``dv/tests/loop_boundary.py`` holds the case ``boundary_mem_read`` (suite
+``loop_boundary_mem_read``). Chain 0 runs in bypass with CFR off, so its z
+buffer holds the transmit beats themselves. We start a single iteration
+with one try, stop it in the main capture and issue 300 back-to-back
+``MEM_DATA`` reads of the z buffer from word 0 across the end of busy. Their
+answers are logged with the ``RANY`` command of the testbench. Refused reads
+step nothing, so the k-th accepted read must be buffer word k, taken from
+the stimulus once 120 beats read back afterwards have been matched to it.
+The case runs twice, the second time with the burst one cycle later. It
+fails in both rounds. The first accepted read returns a stale word, whether
+its setup phase is in the last busy cycle or in the first idle one, and
+every later read is right. The case is listed as a known failure.
+
 Adaptation corner cases
 -----------------------
 

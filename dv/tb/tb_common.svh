@@ -242,6 +242,10 @@
                         command.strb) + 1;
         command.kind = KIND_WRITE;
         command.any_answer = 1'b1;
+      end else if (script_commands && kind == "RANY") begin
+        count = $sscanf(line, "RANY %d %h", command.cycle, command.addr) + 3;
+        command.kind = KIND_READ;
+        command.any_answer = 1'b1;
       end else if (script_commands && kind == "DUMP") begin
         count = $sscanf(line, "DUMP %d %d %h", command.cycle, command.length, command.mask) + 2;
         if (command.length <= 0) count = 0;
@@ -385,7 +389,7 @@
     next_command++;
     kind_text = command.kind == KIND_WRITE ? "write" : "read";
     if (command.any_answer) begin
-      if (answers_fd == 0) fail_now("WANY without answers.txt");
+      if (answers_fd == 0) fail_now("WANY or RANY without answers.txt");
       $fwrite(answers_fd, "%0d %0d %h %0d\n", cycle, command.cycle, command.addr, s_apb_pslverr);
     end else if (s_apb_pslverr !== command.slverr)
       mismatch(cycle, $sformatf("%s %h pslverr exp %0d obs %0d", kind_text, command.addr,

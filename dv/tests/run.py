@@ -283,6 +283,8 @@ SUITES = {
                                  "edge_setup_in_reset"],
     "loop_edge_verify_skip": [sys.executable, "dv/tests/loop_outcomes.py", "--only",
                               "edge_verify_skip"],
+    "loop_boundary_mem_read": [sys.executable, "dv/tests/loop_boundary.py", "--only",
+                               "boundary_mem_read"],
     "loop_soak_3308": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_3308"],
     "loop_soak_6007": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_6007"],
     "loop_soak_1065": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_1065"],

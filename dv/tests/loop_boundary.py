@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+"""Closed-loop cases at the edges of an engine iteration: register reads that span its end."""
+import os
+import sys
+
+import numpy as np
+
+import loop
+import loop_cases as lc
+from cases_header import load_header
+
+sm = loop.sm
+H = load_header()
+MAX32 = 0xFFFFFFFF
+
+CHAIN = 0
+SETTLE = 16
+# The stop lands in the capture, so the iteration ends when the capture does
+STOP_AFTER = 200
+# Reads from well inside the capture to well after the engine is idle again
+BURST_FROM = 2500
+BURST_READS = 300
+CHECK_BEATS = 120
+
+
+class Script(loop.Script):
+    """Loop script with reads whose pslverr is logged rather than compared."""
+
+    def read_any(self, addr, label=None):
+        self.cmds.append(("RANY", self.cycle, addr))
+        self.labels.append(label)
+        self.cycle += 2
+
+    def text(self):
+        lines = []
+        plain = loop.Script()
+        for index, command in enumerate(self.cmds):
+            if command[0] == "RANY":
+                lines.append(f"RANY {command[1]} {command[2]:04x}")
+                continue
+            plain.cmds = [command]
+            plain.refused = {0} if index in self.refused else set()
+            lines.append(plain.text().strip())
+        return "\n".join(lines) + "\n"
+
+
+def mem_addr(memory, word=0):
+    return CHAIN << H.SBD_MEM_ADDR_CHAIN_SHIFT | memory << H.SBD_MEM_ADDR_MEM_SHIFT | word
+
+
+# MEM_DATA reads of the z buffer while a stopped iteration ends
+
+def end_of_busy_round(script, tag, phase):
+    script.write(H.SBD_REG_MEM_ADDR, mem_addr(H.SBD_MEM_Z))
+    start = script.cycle
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    script.at(start + STOP_AFTER)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "stopping"))
+
+    script.at(start + BURST_FROM + phase)
+    for index in range(BURST_READS):
+        script.read_any(H.SBD_REG_MEM_DATA, label=(tag, "burst", index))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=(tag, "idle"))
+
+    script.write(H.SBD_REG_MEM_ADDR, mem_addr(H.SBD_MEM_Z))
+    for index in range(3 * CHECK_BEATS):
+        script.read(H.SBD_REG_MEM_DATA, label=(tag, "idle", index))
+
+
+def end_of_busy_script():
+    script = Script()
+    script.read(sm.REG_ID, MAX32, sm.BLOCK_ID)
+    script.write(H.SBD_REG_SETTLE, SETTLE)
+    # One try, so a discarded capture ends the iteration at the same cycle as a stopped one
+    script.write(H.SBD_REG_RETRY, 1)
+    # Start once the first transmit beats have reached the DAC
+    script.at(4 * sm.DP_LAT)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | CHAIN << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    end_of_busy_round(script, "even", 0)
+    end_of_busy_round(script, "odd", 1)
+    return script
+
+
+def logged_reads(script, folder):
+    """Data and pslverr of every labelled read, by label."""
+    entries = []
+    with open(os.path.join(folder, "reads.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) > 5 and fields[5] == "wait":
+                continue
+            entries.append((int(fields[3], 16), int(fields[4])))
+    if len(entries) != len(script.labels):
+        raise ValueError(f"{len(entries)} reads logged for {len(script.labels)} in the script")
+    return {label: entry for label, entry in zip(script.labels, entries) if label is not None}
+
+
+def stimulus_words(beats, first):
+    """MEM_DATA words of the z buffer from buffer word 0 on, when word 0 holds beat first."""
+    period = len(beats)
+
+    def word(index):
+        i, q = beats[(first + index // 3) % period, index % 3]
+        return int(q) << 16 & 0xFFFF0000 | int(i) & 0xFFFF
+
+    return word
+
+
+def check_end_of_busy(script):
+    def analyse(groups, check, folder):
+        reads = logged_reads(script, folder)
+        beats = loop.stimulus(CHAIN)[0]
+        for tag in ("even", "odd"):
+            stopping = reads[(tag, "stopping")][0]
+            check(f"{tag}/stopped_in_capture", stopping & H.SBD_SEQ_STATUS_STEP_MASK
+                  == H.SBD_STEP_CAPTURE and stopping & H.SBD_SEQ_STATUS_STOP,
+                  f"SEQ_STATUS {stopping:08x}")
+
+            # In bypass with CFR off the buffer holds the transmit beats themselves
+            idle = [reads[(tag, "idle", index)][0] for index in range(3 * CHECK_BEATS)]
+            runs = lc.find_run(beats, lc.capture_beats(idle))
+            first = next((start for start, matched in runs if matched == CHECK_BEATS), None)
+            check(f"{tag}/buffer_is_stimulus", first is not None,
+                  f"best run {max((m for _, m in runs), default=0)} of {CHECK_BEATS} beats")
+            if first is None:
+                continue
+            expected = stimulus_words(beats, first)
+
+            # Refused reads step nothing, so the k-th accepted read is word k
+            burst = [reads[(tag, "burst", index)] for index in range(BURST_READS)]
+            accepted = [data for data, slverr in burst if not slverr]
+            check(f"{tag}/burst_spans_end", burst[0][1] == 1 and burst[-1][1] == 0
+                  and 0 < len(accepted) <= 3 * CHECK_BEATS,
+                  f"{len(accepted)} of {BURST_READS} accepted")
+            wrong = [(index, data, expected(index)) for index, data in enumerate(accepted)
+                     if data != expected(index)]
+            check(f"{tag}/accepted_reads_match", not wrong,
+                  ", ".join(f"word {index} read {data:08x} for {want:08x}"
+                            for index, data, want in wrong[:4]))
+
+    return analyse
+
+
+def run_case(binary, name):
+    script, analyse = CASES[name]
+    built = script()
+    return lc.run_script(binary, name, built, analyse(built))
+
+
+CASES = {
+    "boundary_mem_read": (end_of_busy_script, check_end_of_busy),
+}
+
+
+if __name__ == "__main__":
+    sys.exit(lc.main(__doc__, CASES, run_case))
