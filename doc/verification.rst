@@ -572,6 +572,15 @@ fails in both rounds. The first accepted read returns a stale word, whether
 its setup phase is in the last busy cycle or in the first idle one, and
 every later read is right. The case is listed as a known failure.
 
+The second case of the file, ``boundary_init_bypass`` (suite
+``loop_boundary_init_bypass``), initialises chain 1 straight after reset,
+with the chain in bypass. Both banks then read loaded and no engine event
+is raised, as expected. ``ACT_CTRL`` is RW and no rule lets an initialise
+change it, so the case expects bypass still set. It reads 0x0, because the
+initialise clears bypass. ``loop_adapt`` relies on that clear, so either the
+interface specification gains the rule or the RTL keeps bypass. The case is
+listed as a known failure until then.
+
 Adaptation corner cases
 -----------------------
 

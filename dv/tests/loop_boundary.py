@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Closed-loop cases at the edges of an engine iteration: register reads that span its end."""
+"""Closed-loop cases of the registers around engine iterations: reads across their end, settings after them."""
 import os
 import sys
 
@@ -143,6 +143,51 @@ def check_end_of_busy(script):
     return analyse
 
 
+# ACT_CTRL after an initialise that started in bypass
+
+INIT_CHAIN = 1
+
+
+def init_bypass_script():
+    script = Script()
+    script.read(sm.REG_ID, MAX32, sm.BLOCK_ID)
+    bypass = sm.chain_addr(INIT_CHAIN, sm.REG_ACT_CTRL)
+    status = sm.chain_addr(INIT_CHAIN, sm.REG_ACT_STATUS)
+    script.read(bypass, label=("init", "ctrl_before"))
+    script.write(H.SBD_REG_SEQ_CTRL, INIT_CHAIN << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_INIT)
+    script.read(H.SBD_REG_SEQ_STATUS, label=("init", "started"))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=("init", "idle"))
+    script.read(bypass, label=("init", "ctrl_after"))
+    script.read(status, label=("init", "status_after"))
+    script.read(sm.REG_IRQ_STATUS, label=("init", "irq"))
+    return script
+
+
+def check_init_bypass(script):
+    def analyse(groups, check, folder):
+        regs = groups["init"]["regs"]
+        started = regs["started"]
+        check("init/started", started & H.SBD_SEQ_STATUS_BUSY
+              and started & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_INIT,
+              f"SEQ_STATUS {started:08x}")
+        loaded = H.SBD_ACT_STATUS_LOADED0 | H.SBD_ACT_STATUS_LOADED1
+        pending = H.SBD_ACT_STATUS_PENDING
+        check("init/both_loaded", regs["status_after"] & (loaded | pending) == loaded,
+              f"ACT_STATUS {regs['status_after']:08x}")
+        check("init/no_engine_event", not regs["irq"] & loop.IRQ_ENGINE,
+              f"IRQ_STATUS {regs['irq']:08x}")
+
+        # ACT_CTRL is RW: it reads the last accepted value, here the reset value with bypass set
+        check("init/bypass_before", regs["ctrl_before"] == H.SBD_ACT_CTRL_BYPASS,
+              f"ACT_CTRL {regs['ctrl_before']:08x}")
+        check("init/bypass_kept", regs["ctrl_after"] == H.SBD_ACT_CTRL_BYPASS,
+              f"ACT_CTRL {regs['ctrl_after']:08x}")
+
+    return analyse
+
+
 def run_case(binary, name):
     script, analyse = CASES[name]
     built = script()
@@ -151,6 +196,7 @@ def run_case(binary, name):
 
 CASES = {
     "boundary_mem_read": (end_of_busy_script, check_end_of_busy),
+    "boundary_init_bypass": (init_bypass_script, check_init_bypass),
 }
 
 

@@ -285,6 +285,8 @@ SUITES = {
                               "edge_verify_skip"],
     "loop_boundary_mem_read": [sys.executable, "dv/tests/loop_boundary.py", "--only",
                                "boundary_mem_read"],
+    "loop_boundary_init_bypass": [sys.executable, "dv/tests/loop_boundary.py", "--only",
+                                  "boundary_init_bypass"],
     "loop_soak_3308": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_3308"],
     "loop_soak_6007": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_6007"],
     "loop_soak_1065": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_1065"],
