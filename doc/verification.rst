@@ -600,6 +600,28 @@ beat late, ``SKIPPED`` not expected, two tries expected). ``edge_mem_end`` and
 ``edge_setup_in_reset`` failed at first, and the register block was mended
 for them. Neither is listed as a known failure.
 
+``dv/tests/loop_boundary.py`` holds the case ``boundary_mem_read`` (suite
+``loop_boundary_mem_read``). Chain 0 runs in bypass with CFR off, so its z
+buffer holds the transmit beats themselves. We start a single iteration
+with one try, stop it in the main capture and issue 300 back-to-back
+``MEM_DATA`` reads of the z buffer from word 0 across the end of busy. Their
+answers are logged with the ``RANY`` command of the testbench. Refused reads
+step nothing, so the k-th accepted read must be buffer word k, taken from
+the stimulus once 120 beats read back afterwards have been matched to it.
+The case runs twice, the second time with the burst one cycle later. It
+fails in both rounds. The first accepted read returns a stale word, whether
+its setup phase is in the last busy cycle or in the first idle one, and
+every later read is right. The case is listed as a known failure.
+
+The second case of the file, ``boundary_init_bypass`` (suite
+``loop_boundary_init_bypass``), initialises chain 1 straight after reset,
+with the chain in bypass. Both banks then read loaded and no engine event
+is raised, as expected. ``ACT_CTRL`` is RW and no rule lets an initialise
+change it, so the case expects bypass still set. It reads 0x0, because the
+initialise clears bypass. ``loop_adapt`` relies on that clear, so either the
+interface specification gains the rule or the RTL keeps bypass. The case is
+listed as a known failure until then.
+
 Colliding requests
 ~~~~~~~~~~~~~~~~~~
 
