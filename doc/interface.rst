@@ -714,6 +714,10 @@ the active bank is not loaded, or while a commit of the chain is pending
 taken place that bank is the active one, although ``ACT_STATUS[1]`` stays set
 for three more cycles. Setting bypass is always accepted.
 
+An initialise of the chain clears bypass and keeps the index shift once it
+has written both banks, so the chain leaves bypass on the tables it has just
+loaded. An ``ACT_CTRL`` write accepted in that same cycle takes precedence.
+
 Commit
 ~~~~~~
 

@@ -615,12 +615,12 @@ every later read is right. The case is listed as a known failure.
 
 The second case of the file, ``boundary_init_bypass`` (suite
 ``loop_boundary_init_bypass``), initialises chain 1 straight after reset,
-with the chain in bypass. Both banks then read loaded and no engine event
-is raised, as expected. ``ACT_CTRL`` is RW and no rule lets an initialise
-change it, so the case expects bypass still set. It reads 0x0, because the
-initialise clears bypass. ``loop_adapt`` relies on that clear, so either the
-interface specification gains the rule or the RTL keeps bypass. The case is
-listed as a known failure until then.
+with the chain in bypass at index shift 1. Both banks must then read loaded,
+no engine event may be raised, and ``ACT_CTRL`` must read the shift alone.
+The case was first written to expect bypass still set, because the
+interface specification had no rule for it, and failed. The specification
+now states that an initialise clears bypass and keeps the shift, which
+``loop_adapt`` also relies on, and the case checks that rule.
 
 Colliding requests
 ~~~~~~~~~~~~~~~~~~

@@ -146,6 +146,7 @@ def check_end_of_busy(script):
 # ACT_CTRL after an initialise that started in bypass
 
 INIT_CHAIN = 1
+INIT_CTRL = H.SBD_ACT_CTRL_BYPASS | (1 << H.SBD_ACT_CTRL_SHIFT_SHIFT)
 
 
 def init_bypass_script():
@@ -153,6 +154,7 @@ def init_bypass_script():
     script.read(sm.REG_ID, MAX32, sm.BLOCK_ID)
     bypass = sm.chain_addr(INIT_CHAIN, sm.REG_ACT_CTRL)
     status = sm.chain_addr(INIT_CHAIN, sm.REG_ACT_STATUS)
+    script.write(bypass, INIT_CTRL)
     script.read(bypass, label=("init", "ctrl_before"))
     script.write(H.SBD_REG_SEQ_CTRL, INIT_CHAIN << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_INIT)
@@ -179,10 +181,10 @@ def check_init_bypass(script):
         check("init/no_engine_event", not regs["irq"] & loop.IRQ_ENGINE,
               f"IRQ_STATUS {regs['irq']:08x}")
 
-        # ACT_CTRL is RW: it reads the last accepted value, here the reset value with bypass set
-        check("init/bypass_before", regs["ctrl_before"] == H.SBD_ACT_CTRL_BYPASS,
+        # Bypass with index shift 1 before, the shift alone after
+        check("init/bypass_before", regs["ctrl_before"] == INIT_CTRL,
               f"ACT_CTRL {regs['ctrl_before']:08x}")
-        check("init/bypass_kept", regs["ctrl_after"] == H.SBD_ACT_CTRL_BYPASS,
+        check("init/bypass_cleared", regs["ctrl_after"] == INIT_CTRL & ~H.SBD_ACT_CTRL_BYPASS,
               f"ACT_CTRL {regs['ctrl_after']:08x}")
 
     return analyse
