@@ -45,6 +45,10 @@ Case folder
      - ``tb_loop``
      - written by the bench: every read and finished wait, the answer of every ``WANY``
        write, and the dump windows
+   * - ``obs.txt``, ``obs_sel.txt``
+     - ``tb_loop``
+     - written by the bench: ``s_axis_obs_tvalid`` and ``s_axis_obs_tdata`` in every cycle
+       of the dump windows, and every change of ``m_obs_sel`` as the cycle and the new value
 
 Commands
 ~~~~~~~~
@@ -110,7 +114,7 @@ phase in cycle 508, the first cycle after reset.
 
 In every cycle both benches check that ``tready`` is low in reset and in the
 first cycle after it and high otherwise, that ``pready`` is low in reset and
-that ``m_obs_sel`` is zero after reset. ``tb_top`` requires ``m_obs_sel`` to be
+that ``m_obs_sel`` is zero in reset and in the first cycle after it. ``tb_top`` requires ``m_obs_sel`` to be
 zero in every cycle, because its cases never start the engine. In reset
 ``tb_loop`` also checks that the outputs are cleared, which ``tb_top`` takes
 from the model. ``tb_top`` reports up to ten mismatches and fails at the end of
@@ -397,8 +401,8 @@ in some captures and not in others. Inside the window the signal and the
 noise are scaled by the burst gain ahead of the DC offset, the rounding and
 the clipping to -8192 .. 8191. A second window holds ``tvalid`` low whatever the PA valid
 flags say, for the observation discard rule. A third window holds I of every
-sample at 8191, which gives an exact count of clipped samples, and can
-repeat with a period. The windows count cycles from the first cycle with
+sample at 8191, which gives an exact count of clipped samples. The second and
+third windows can repeat with a period. The windows count cycles from the first cycle with
 ``rst_n`` high, which is also the value of ``BEAT_COUNT`` in that cycle, and
 a beat computed in cycle ``c`` is on ``tdata`` in cycle ``c + 1``. With the
 default window lengths of zero the receiver output is exactly as before. The
@@ -425,6 +429,9 @@ NumPy twin has none of the windows.
    * - ``+orx_dropout_cycles=``
      - 0
      - Cycles with ``tvalid`` held low
+   * - ``+orx_dropout_every=``
+     - 0
+     - Repeat period of the dropout window in cycles, 0 for once
    * - ``+orx_rail_start=``
      - 0
      - First cycle with I held at 8191

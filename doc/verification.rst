@@ -637,6 +637,69 @@ A verify capture that is discarded on every try also marks the chain
 skipped. ``corner_verify_discard`` accepts either, and ``edge_verify_skip``
 requires ``SKIPPED`` and the skip bit.
 
+Capture window edges
+--------------------
+
+``dv/tests/loop_capture.py`` places events on the first and last cycle of
+the main capture window, and one cycle outside it, in the closed-loop bench
+with the receiver noise off. A calibration run without events starts four
+single iterations at exact cycles, alternating between chains 2 and 1 so that
+``m_obs_sel`` changes before each one, with ``SETTLE`` at 100 and one try. The
+first and last eight words of the ``z`` and ``y`` buffers are found in the
+dump of ``m_dac_data`` and ``s_axis_obs_tdata``, which gives the first
+captured cycle ``N0`` of each iteration. Each case then repeats the run with
+one event per iteration at ``N0 - 1``, ``N0``, ``N0 + 2730`` and
+``N0 + 2731``, and stops every kept capture in align. Each case is its own
+suite (``loop_`` and the case name).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``capture_edge_tdd``
+     - a one-beat TDD gap on the DAC in the first and last captured cycle is
+       discarded under the TDD reason. A gap one cycle after the window is
+       kept, and one cycle before it is discarded under the observation
+       reason, because the receiver output of that beat arrives inside the
+       window with ``tvalid`` low
+   * - ``capture_edge_obs``
+     - ``s_axis_obs_tvalid`` low for one cycle in the first or last captured
+       cycle is discarded under the observation reason, and one cycle before
+       or after the window is kept
+   * - ``capture_edge_rail``
+     - three samples at the rail in the first or last captured cycle with
+       ``CLIP_MAX`` at 2 are discarded under the clipping reason, and the
+       same rail one cycle before or after the window is kept with
+       ``CLIP_MAX`` at zero
+   * - ``capture_align_kept``
+     - a capture that passes alignment, then one that fails the delay search
+       with ``ALIGN_RATIO`` at 255 while the receiver gain is 6 dB lower. The
+       failed one raises ``ALIGN_FAIL`` alone and every alignment register
+       keeps the value of the first, although the model fit of its buffers
+       has half the gain. A third capture at ``ALIGN_RATIO`` 20 publishes the
+       halved gain
+
+Every case also requires the buffer words to equal ``m_dac_data`` and
+``s_axis_obs_tdata`` of the same cycles at both ends of every kept window,
+an integer delay of 43 within 0.1 sample of the receiver, ``m_obs_sel`` at
+zero until the first start, and ``m_obs_sel`` naming the chain from at least
+``SETTLE`` cycles before the window to its end. A discarded capture must
+raise ``SKIPPED`` alone and set the bit of its chain in ``SEQ_STATUS[19:16]``.
+The bench also checks ``m_obs_sel`` at zero in every reset cycle.
+
+The suite ``unit_capture_edges`` (``dv/unit/capture/run.py --edges``) adds
+the same rules to the unit bench: TDD and observation gaps in the first and
+last beat (and the last beat of a 776-beat capture), a rail on the last
+sample with ``CLIP_MAX`` at 0 and 1, rails on Q at both ends of the scale, a
+sample with I and Q both at a rail counted once, and delays of -1, -0.3,
+0.05, 255.5 and 256.3 samples judged by the adaptation model.
+
+The four closed-loop cases and ``unit_capture_edges`` pass on the present
+RTL. Each closed-loop case takes about 12 seconds of simulation besides its
+calibration. After the bench changes, ``loop_reset`` and
+``dir_reset_traffic`` were rerun, and the other closed-loop suites were not.
+
 Table ownership and engine hangs
 --------------------------------
 

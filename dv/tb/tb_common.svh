@@ -433,6 +433,7 @@
       mismatch(cycle, "tready high in reset");
     if (m_dac_valid !== '0 || m_dac_data !== '0) mismatch(cycle, "m_dac not cleared in reset");
     if (irq !== 1'b0) mismatch(cycle, "irq high in reset");
+    if (m_obs_sel !== 2'd0) mismatch(cycle, $sformatf("m_obs_sel %0d in reset", m_obs_sel));
     if (s_apb_pready !== 1'b0) mismatch(cycle, "pready high in reset");
   endtask
 

@@ -36,6 +36,10 @@ module tb_loop;
 
   logic [BEAT_W-1:0] stim_data [CHAINS][$];
   logic              stim_valid[CHAINS][$];
+  int                obs_fd;
+  int                sel_fd;
+  logic [       1:0] sel_logged;
+  bit                sel_started;
 
   // Case loading
   task automatic load_stimulus(int chain);
@@ -62,8 +66,10 @@ module tb_loop;
     reads_fd = $fopen({case_dir, "/reads.txt"}, "w");
     answers_fd = $fopen({case_dir, "/answers.txt"}, "w");
     dump_fd  = $fopen({case_dir, "/dump.txt"}, "w");
-    if (reads_fd == 0 || answers_fd == 0 || dump_fd == 0)
-      fail_now("cannot open reads.txt, answers.txt or dump.txt");
+    obs_fd   = $fopen({case_dir, "/obs.txt"}, "w");
+    sel_fd   = $fopen({case_dir, "/obs_sel.txt"}, "w");
+    if (reads_fd == 0 || answers_fd == 0 || dump_fd == 0 || obs_fd == 0 || sel_fd == 0)
+      fail_now("cannot open reads.txt, answers.txt, dump.txt, obs.txt or obs_sel.txt");
   endtask
 
   // Transmit streams, each stimulus file played in a loop from cycle 0
@@ -89,6 +95,16 @@ module tb_loop;
     $fwrite(dump_fd, "\n");
   endtask
 
+  // Every change of m_obs_sel, and the observation beats inside the dump windows
+  task automatic log_obs(int cycle);
+    if (!sel_started || m_obs_sel !== sel_logged) begin
+      $fwrite(sel_fd, "%0d %0d\n", cycle, m_obs_sel);
+      sel_logged  = m_obs_sel;
+      sel_started = 1'b1;
+    end
+    if (cycle < dump_until) $fwrite(obs_fd, "%0d %0d %h\n", cycle, s_axis_obs_tvalid, s_axis_obs_tdata);
+  endtask
+
   // Run, stopping at the first mismatch because a loop case runs for long
   initial begin
     s_axis_tx_tvalid = '0;
@@ -109,6 +125,7 @@ module tb_loop;
       finish_access(cycle);
       count_bound(cycle);
       dump_cycle(cycle);
+      log_obs(cycle);
       if (cycle >= watchdog_cycles) fail_now($sformatf("cycle %0d: watchdog expired", cycle));
     end
 
@@ -116,6 +133,8 @@ module tb_loop;
     $fclose(reads_fd);
     $fclose(answers_fd);
     $fclose(dump_fd);
+    $fclose(obs_fd);
+    $fclose(sel_fd);
     finish_case();
   end
 

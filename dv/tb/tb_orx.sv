@@ -32,7 +32,7 @@ module tb_orx #(
   int unsigned seed;
   real         burst_db;
   longint      burst_start, burst_cycles;
-  longint      dropout_start, dropout_cycles;
+  longint      dropout_start, dropout_cycles, dropout_every;
   longint      rail_start, rail_cycles, rail_every;
   real         fir         [TAPS];
   real         gain_re, gain_im, sigma, burst_gain;
@@ -63,6 +63,7 @@ module tb_orx #(
     burst_cycles = 0;
     dropout_start = 0;
     dropout_cycles = 0;
+    dropout_every = 0;
     rail_start = 0;
     rail_cycles = 0;
     rail_every = 0;
@@ -79,6 +80,7 @@ module tb_orx #(
     void'($value$plusargs("orx_burst_cycles=%d", burst_cycles));
     void'($value$plusargs("orx_dropout_start=%d", dropout_start));
     void'($value$plusargs("orx_dropout_cycles=%d", dropout_cycles));
+    void'($value$plusargs("orx_dropout_every=%d", dropout_every));
     void'($value$plusargs("orx_rail_start=%d", rail_start));
     void'($value$plusargs("orx_rail_cycles=%d", rail_cycles));
     void'($value$plusargs("orx_rail_every=%d", rail_every));
@@ -160,6 +162,7 @@ module tb_orx #(
       logic [31:0] state;
       logic        all_valid;
       logic        rail;
+      logic        dropout;
       longint      since;
       real         scale;
       state = rng;
@@ -189,7 +192,10 @@ module tb_orx #(
         tdata[32*lane+16+:16] <= adc(((gain_re * fq + gain_im * fi) + nq) * scale + dc_q);
         all_valid &= sample_valid(delay + 2 - lane);
       end
-      if (cycle >= dropout_start && cycle - dropout_start < dropout_cycles) all_valid = 1'b0;
+      since = cycle - dropout_start;
+      if (dropout_every > 0) since = since % dropout_every;
+      dropout = cycle >= dropout_start && since < dropout_cycles;
+      if (dropout) all_valid = 1'b0;
       rng <= state;
       cycle <= cycle + 1;
       tvalid <= all_valid;

@@ -256,6 +256,7 @@ SUITES = {
     "model_checks": [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"],
     "unit_tablegen": [sys.executable, "dv/unit/tablegen/run.py"],
     "unit_capture": [sys.executable, "dv/unit/capture/run.py"],
+    "unit_capture_edges": [sys.executable, "dv/unit/capture/run.py", "--edges"],
     "unit_correlator": [sys.executable, "dv/unit/correlator/run.py"],
     "unit_solver": [sys.executable, "dv/unit/solver/run.py"],
     "cfr_target_figures": [sys.executable, "dv/tests/cases_cfr.py"],
@@ -301,6 +302,11 @@ SUITES.update({f"loop_guard_{name}": [sys.executable, "dv/tests/loop_guard.py", 
 SUITES.update({f"loop_bypass_edge_{name}": [sys.executable, "dv/tests/loop_bypass_edge.py",
                                             "--only", f"bypass_edge_{name}"]
                for name in ("set_last", "set_after", "clear_first", "clear_late")})
+
+# Each capture edge calibrates its own run, so it can be listed as a known failure alone
+SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_capture.py", "--only", name]
+               for name in ("capture_edge_tdd", "capture_edge_obs", "capture_edge_rail",
+                            "capture_align_kept")})
 
 
 def run_suite(item):

@@ -270,10 +270,12 @@ def alignment_case(name, rng, delay, gain, dc, noise, verify=False, dump=False):
 
 
 def discard_case(name, rng, beats, clip_max, low_power, tx_off=(), obs_off=(), clip_at=(),
-                 noise=3.0, gain=1.0):
+                 noise=3.0, gain=1.0, clip_q=()):
     zi, zq, yi, yq = make_pair(rng, 5, gain, (0, 0), noise)
     for s in clip_at:
         yi[s] = 8191 if s % 2 else -8192
+    for s in clip_q:
+        yq[s] = -8192 if s % 2 else 8191
     tv = np.ones(beats, int)
     ov = np.ones(beats, int)
     for w in tx_off:
@@ -337,11 +339,59 @@ def gain_floor_case(name, rng, gain):
           f"G {res['g']} d {res['d']} W {res['w']} S {res['s']}")
 
 
+def delay_edge_case(name, rng, delay, model_fails):
+    """A delay near either end of the search, judged by the model on the same samples."""
+    zi, zq, yi, yq = make_pair(rng, delay, 0.8 - 0.3j, (15, -20), 2.0)
+    stim = os.path.join(BUILD, f"{name}.stim")
+    write_stim(stim, zi, zq, yi, yq, BEATS)
+    out = simulate(name, [f"cap {BEATS} 8193 0 {stim}", f"align 0 {RATIO}"])
+    aligns = [parse_align(f) for f in out if f[0] == "align"]
+    R = model.xcorr(*model.envelopes(model.cplx(zi, zq), model.cplx(yi, yq)))
+    d_star, q, d_int, mu, fail = model.peak_and_fraction(R, RATIO)
+    check(f"{name}/model_outcome", fail == model_fails,
+          f"peak at lag {d_star}, q {q}, D_int {d_int}, fails {fail} (true delay {delay})")
+    if not aligns:
+        check(f"{name}/align", False, "no result")
+        return
+    res = aligns[0]
+    check(f"{name}/fail", res["fail"] == int(fail), f"{res['fail']} vs {fail}")
+    if not fail:
+        check(f"{name}/delay", (res["d_int"], res["mu"]) == (d_int, mu),
+              f"{res['d_int']} {res['mu']} vs {d_int} {mu}")
+
+
+def edge_cases(rng):
+    """Capture rules at the first and last beat and sample, and delays at the ends of the search."""
+    last = SAMPLES - 1
+    discard_case("tdd_first_beat", rng, BEATS, 20, 0, tx_off=(0,))
+    discard_case("tdd_last_beat", rng, BEATS, 20, 0, tx_off=(BEATS - 1,))
+    discard_case("tdd_last_verify_beat", rng, 776, 20, 0, tx_off=(775,))
+    discard_case("obs_first_beat", rng, BEATS, 20, 0, obs_off=(0,))
+    discard_case("obs_last_beat", rng, BEATS, 20, 0, obs_off=(BEATS - 1,))
+    discard_case("clip_last_sample", rng, BEATS, 0, 0, clip_at=(last,))
+    discard_case("clip_last_sample_allowed", rng, BEATS, 1, 0, clip_at=(last,))
+    discard_case("clip_q_rails", rng, BEATS, 5, 0, clip_q=(3, 100, 101, 4000, 8000, last))
+    discard_case("clip_q_limit", rng, BEATS, 6, 0, clip_q=(3, 100, 101, 4000, 8000, last))
+    # A sample with I and Q both at a rail counts once
+    both = (7, 700, 7000, last)
+    discard_case("clip_both_parts", rng, BEATS, 4, 0, clip_at=both, clip_q=both)
+    discard_case("clip_both_parts_over", rng, BEATS, 3, 0, clip_at=both, clip_q=both)
+    delay_edge_case("delay_lag_minus1", rng, -1.0, True)
+    delay_edge_case("delay_below_zero", rng, -0.3, True)
+    delay_edge_case("delay_just_above_zero", rng, 0.05, False)
+    delay_edge_case("delay255_half", rng, 255.5, False)
+    delay_edge_case("delay256_3", rng, 256.3, True)
+
+
 def main():
     if not build():
         print("0 passed, 1 failed")
         return 1
     rng = np.random.default_rng(20240611)
+    if "--edges" in sys.argv[1:]:
+        edge_cases(rng)
+        print(f"{results['passed']} passed, {results['failed']} failed")
+        return 0 if results["failed"] == 0 else 1
     alignment_case("delay0", rng, 0.3, 0.9 + 0.2j, (40, -25), 2.0, dump=True)
     alignment_case("delay17_half", rng, 17.5, 1.1 - 0.3j, (-120, 60), 2.0, verify=True)
     alignment_case("delay255", rng, 255.25, 0.7 + 0.1j, (10, 300), 3.0)
