@@ -46,12 +46,30 @@ def start_single(script, chain):
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
 
 
+def aligned_start(script, tag, lead=16384):
+    """Wait for the beat lead cycles on, rounded down to a multiple of 16, and return it."""
+    start = (script.cycle + lead) & ~15
+    lc.align_to_beat(script, start, (tag, "aligned"))
+    return start
+
+
 def arm_single_aligned(script, chain):
     """Arm a single iteration and wait for a start beat that is a multiple of 16."""
     arm_single(script, chain)
-    start = (script.cycle + 16384) & ~15
-    lc.align_to_beat(script, start, ("run", "aligned"))
-    return start
+    return aligned_start(script, "run")
+
+
+def prepared_script(chain, coef):
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, coef)
+    return script
+
+
+def stop_and_wait(script, tag):
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=(tag, "idle"))
 
 
 def wait_step(script, tag, step, name):
@@ -64,6 +82,24 @@ def finish(script, tag):
     script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
                 label=(tag, "idle"))
     script.read(H.SBD_REG_ITER_CYCLES, label=(tag, "iter_cycles"))
+
+
+def finish_with_irq(script, tag, chain):
+    li.finish(script, tag, chain)
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+
+
+def final_dump(script, chain):
+    lcon.settle_and_dump(script, "final", chain)
+    lcon.closing_state(script, "final", chain)
+
+
+def dump_both_banks(script, chain):
+    """Dump the bank in use, then the other one after a late commit."""
+    lcon.settle_and_dump(script, "first", chain)
+    script.write(chain_reg(chain, "COMMIT_BEAT"), 0)
+    script.write(chain_reg(chain, "COMMIT"), 0)
+    lcon.settle_and_dump(script, "second", chain)
 
 
 def check_step(check, name, value, step):
@@ -106,6 +142,13 @@ def check_final(check, tag, group, window, chain, old):
     lcon.check_dac(check, f"{tag}", window, chain, current, other)
 
 
+def check_both_banks(check, groups, windows, chain, current, other):
+    engine = groups["second"]["regs"]["irq"] & li.ENGINE
+    check("second/no_engine_event", engine == 0, li.names(engine))
+    for tag in ("first", "second"):
+        lcon.check_dac(check, tag, windows.get(tag), chain, current, other)
+
+
 # Software commits and table writes from generate to verify after
 
 STEPS_CHAIN = 1
@@ -116,9 +159,7 @@ OWNED_STEPS = {H.SBD_STEP_GENERATE: "generate", H.SBD_STEP_VERIFY_BEFORE: "verif
 
 def steps_script():
     chain = STEPS_CHAIN
-    script = loop.Script()
-    lr.configure(script)
-    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, STEPS_SEED))
+    script = prepared_script(chain, lc.coefficients(lc.RESET_TAPS, STEPS_SEED))
     script.write(chain_reg(chain, "COMMIT_BEAT"), 0)
     start_single(script, chain)
     tag = "run"
@@ -135,8 +176,7 @@ def steps_script():
         script.read(H.SBD_REG_SEQ_STATUS, label=(tag, f"still_{name}"))
     finish(script, tag)
     script.read(H.SBD_REG_IRQ_STATUS, H.SBD_IRQ_LATE_COMMIT(chain), 0)
-    lcon.settle_and_dump(script, "final", chain)
-    lcon.closing_state(script, "final", chain)
+    final_dump(script, chain)
     return script
 
 
@@ -164,9 +204,7 @@ PENDING_POINT = 195_000
 
 def pending_script():
     chain = PENDING_CHAIN
-    script = loop.Script()
-    lr.configure(script)
-    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, PENDING_SEED))
+    script = prepared_script(chain, lc.coefficients(lc.RESET_TAPS, PENDING_SEED))
     start = arm_single_aligned(script, chain)
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
     script.points = {"start": start, "point": start + PENDING_POINT}
@@ -182,8 +220,7 @@ def pending_script():
     script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "gen_beat"))
     script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, "act_generate"))
     finish(script, tag)
-    lcon.settle_and_dump(script, "final", chain)
-    lcon.closing_state(script, "final", chain)
+    final_dump(script, chain)
     return script
 
 
@@ -228,6 +265,19 @@ def zero_gain_script():
     return script
 
 
+def check_alignment(check, tag, regs, z, y):
+    """Model delay search against the delay read back, and the fit (G, d) on the read taps."""
+    R = am.xcorr(*am.envelopes(z, y))
+    _, _, d_int, mu, fail = am.peak_and_fraction(R, FLAT_RATIO)
+    read = {name: lc.signed(regs[name], 32) for name in lc.ALIGN_REGS}
+    dut_int, dut_mu = read["align_delay"] & 0xFF, (read["align_delay"] >> 16) & 0xFFFF
+    check(f"{tag}/model_align_pass", not fail, "")
+    check(f"{tag}/align_delay", (dut_int, dut_mu) == (d_int, mu),
+          f"got {dut_int} {dut_mu}, want {d_int} {mu}")
+    h_read = np.array([read[f"farrow{k}"] for k in range(4)], np.int64)
+    return read, am.gain_dc(z, am.farrow(y, dut_int, h_read))
+
+
 def check_fit_reset(check, tag, read):
     """No alignment of the case has passed the gain check, so the fit reads its reset value."""
     fit = {name: read[name] for name in ("gain_i", "gain_q", "dc_i", "dc_q", "recip_i",
@@ -244,17 +294,9 @@ def check_zero_gain(groups, check, windows):
     check("run/dc_feedback", np.all(y == feedback), f"{int(np.sum(y != feedback))} samples differ")
 
     # The delay search passes, so the new delay and taps are read back
-    R = am.xcorr(*am.envelopes(z, y))
-    _, _, d_int, mu, fail = am.peak_and_fraction(R, FLAT_RATIO)
-    read = {name: lc.signed(regs[name], 32) for name in lc.ALIGN_REGS}
-    dut_int, dut_mu = read["align_delay"] & 0xFF, (read["align_delay"] >> 16) & 0xFFFF
-    check("run/model_align_pass", not fail, "")
-    check("run/align_delay", (dut_int, dut_mu) == (d_int, mu),
-          f"got {dut_int} {dut_mu}, want {d_int} {mu}")
+    read, (G, _) = check_alignment(check, "run", regs, z, y)
 
     # The fit of a constant is zero and fails the gain check
-    h_read = np.array([read[f"farrow{k}"] for k in range(4)], np.int64)
-    G, _ = am.gain_dc(z, am.farrow(y, dut_int, h_read))
     check("run/model_gain_fails", G == 0 and am.gain_fails(G), f"fit {G}")
     check_fit_reset(check, "run", read)
 
@@ -280,9 +322,7 @@ VERIFY_DC_FROM = 40_000
 
 def verify_zero_script():
     chain = VERIFY_CHAIN
-    script = loop.Script()
-    lr.configure(script)
-    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, VERIFY_SEED))
+    script = prepared_script(chain, lc.coefficients(lc.RESET_TAPS, VERIFY_SEED))
     start = arm_single_aligned(script, chain)
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
     script.plusargs = [f"+orx_burst_start={start + VERIFY_DC_FROM}",
@@ -293,8 +333,7 @@ def verify_zero_script():
     wait_step(script, "run", H.SBD_STEP_SOLVE, "at_solve")
     script.read(H.SBD_REG_BEAT_COUNT, label=("run", "solve_beat"))
     finish(script, "run")
-    lcon.settle_and_dump(script, "final", chain)
-    lcon.closing_state(script, "final", chain)
+    final_dump(script, chain)
     return script
 
 
@@ -328,9 +367,7 @@ def small_gain_script():
     tag = "align"
     start_single(script, chain)
     wait_step(script, tag, H.SBD_STEP_ALIGN, "at_align")
-    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
-    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
-                label=(tag, "idle"))
+    stop_and_wait(script, tag)
     for name, addr in [("irq", H.SBD_REG_IRQ_STATUS)] + list(lc.ALIGN_REGS.items()):
         script.read(addr, label=(tag, name))
     lc.read_memory(script, chain, lc.MEM_Z, 3 * lc.CAPTURE_BEATS, tag)
@@ -349,17 +386,9 @@ def check_small_gain(groups, check, windows):
     group = groups["align"]
     regs = group["regs"]
     z, y = lc.z_samples(group["words"][lc.MEM_Z]), lc.y_samples(group["words"][lc.MEM_Y])
-    R = am.xcorr(*am.envelopes(z, y))
-    _, _, d_int, mu, fail = am.peak_and_fraction(R, FLAT_RATIO)
-    read = {name: lc.signed(regs[name], 32) for name in lc.ALIGN_REGS}
-    dut_int, dut_mu = read["align_delay"] & 0xFF, (read["align_delay"] >> 16) & 0xFFFF
-    check("align/model_align_pass", not fail, "")
-    check("align/align_delay", (dut_int, dut_mu) == (d_int, mu),
-          f"got {dut_int} {dut_mu}, want {d_int} {mu}")
+    read, (G, d) = check_alignment(check, "align", regs, z, y)
 
     # A fit of about one LSB lies far below the bound, so the held value cannot decide it
-    h_read = np.array([read[f"farrow{k}"] for k in range(4)], np.int64)
-    G, d = am.gain_dc(z, am.farrow(y, dut_int, h_read))
     print(f"  info G fit {G * 2 ** 16:.2f} LSB, d fit {d:.2f}")
     check("align/model_gain_fails", abs(G) < am.GAIN_MIN / 2, f"fit {G * 2 ** 16:.2f} LSB")
     bits = regs["irq"] & li.ENGINE
@@ -394,25 +423,18 @@ def first_reason_script():
     script = loop.Script()
     lr.configure(script)
     script.write(H.SBD_REG_RETRY, FIRST_TRY_HOLDOFF << H.SBD_RETRY_HOLDOFF_SHIFT | 1)
-    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
-    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
-    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE
-                 | FIRST_CHAIN << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    arm_single(script, FIRST_CHAIN)
 
     # Zero drive under a rail window: clipping and low power together
-    first = (script.cycle + 4096) & ~15
-    lc.align_to_beat(script, first, ("clip", "aligned"))
+    first = aligned_start(script, "clip", 4096)
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
-    li.finish(script, "clip", FIRST_CHAIN)
-    script.read(H.SBD_REG_IRQ_STATUS, label=("clip", "irq"))
+    finish_with_irq(script, "clip", FIRST_CHAIN)
     script.write(H.SBD_REG_IRQ_STATUS, MAX32)
 
     # Zero drive with a dropout inside the capture: observation and low power
-    second = (script.cycle + 16384) & ~15
-    lc.align_to_beat(script, second, ("obs", "aligned"))
+    second = aligned_start(script, "obs")
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
-    li.finish(script, "obs", FIRST_CHAIN)
-    script.read(H.SBD_REG_IRQ_STATUS, label=("obs", "irq"))
+    finish_with_irq(script, "obs", FIRST_CHAIN)
     script.plusargs = ["+orx_rail_start=0", f"+orx_rail_cycles={first + RAIL_END}",
                        f"+orx_dropout_start={second + DROPOUT_AFTER_START}",
                        f"+orx_dropout_cycles={DROPOUT_CYCLES}"]
@@ -490,16 +512,13 @@ def power_edge_script():
         script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "verify_beat"))
         if tag == "at":
             wait_step(script, tag, H.SBD_STEP_COMMIT, "at_commit")
-            script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
-            script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
-                        label=(tag, "idle"))
+            stop_and_wait(script, tag)
             for name, addr in li.DISCARDS.items():
                 script.read(addr, label=(tag, name))
                 script.write(addr, 0)
             lc.read_memory(script, chain, lc.MEM_Z, 3 * VERIFY_BEATS, tag)
         else:
-            li.finish(script, tag, chain)
-            script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+            finish_with_irq(script, tag, chain)
     return script
 
 
@@ -551,6 +570,15 @@ def bypass_coefficients():
     return good, wrong
 
 
+def wrong_tables_script(chain):
+    """Good tables in use, wrong current coefficients and no adaptation step."""
+    good, wrong = bypass_coefficients()
+    script = prepared_script(chain, good)
+    lc.write_coefficients(script, chain, wrong)
+    script.write(H.SBD_REG_MU, 0)
+    return script
+
+
 def check_model_worse(check, chain):
     """The model must find the wrong tables worse than the margin allows on every capture."""
     good, wrong = bypass_coefficients()
@@ -569,12 +597,7 @@ def check_model_worse(check, chain):
 
 def bypass_script():
     chain = BYPASS_CHAIN
-    good, wrong = bypass_coefficients()
-    script = loop.Script()
-    lr.configure(script)
-    lr.prepare_chain(script, chain, good)
-    lc.write_coefficients(script, chain, wrong)
-    script.write(H.SBD_REG_MU, 0)
+    script = wrong_tables_script(chain)
 
     # Judged in traffic first, then with bypass set from correlate on, in the
     # main capture alone, and from verify after on
@@ -586,8 +609,7 @@ def bypass_script():
             if step:
                 wait_step(script, tag, step, f"at_{step}")
                 script.write(chain_reg(chain, "ACT_CTRL"), value)
-        li.finish(script, tag, chain)
-        script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+        finish_with_irq(script, tag, chain)
         lc.read_memory(script, chain, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
         script.write(chain_reg(chain, "ACT_CTRL"), 0)
         lcon.settle_and_dump(script, tag, chain)
@@ -628,14 +650,10 @@ PENDING_TIMEOUT = 4000
 
 def shadow_script():
     chain = SHADOW_CHAIN
-    good, wrong = bypass_coefficients()
+    good, _ = bypass_coefficients()
     status = chain_reg(chain, "ACT_STATUS")
     ctrl = chain_reg(chain, "ACT_CTRL")
-    script = loop.Script()
-    lr.configure(script)
-    lr.prepare_chain(script, chain, good)
-    lc.write_coefficients(script, chain, wrong)
-    script.write(H.SBD_REG_MU, 0)
+    script = wrong_tables_script(chain)
 
     # Stop in generate, then a software commit of the dropped bank
     tag = "stopped"
@@ -661,8 +679,7 @@ def shadow_script():
     start_single(script, chain)
     wait_step(script, tag, H.SBD_STEP_VERIFY_AFTER, "at_verify_after")
     script.read(status, label=(tag, "act_verify_after"))
-    li.finish(script, tag, chain)
-    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+    finish_with_irq(script, tag, chain)
     script.write(chain_reg(chain, "COMMIT"), 0, err=True)
     script.read(status, label=(tag, "act_refused"))
 
@@ -740,12 +757,7 @@ STEP_PLUSARGS = ["+orx_burst_db=-10", f"+orx_burst_cycles={STEP_BURST_CYCLES}"]
 
 def feedback_step_script():
     chain = STEP_CHAIN
-    good, wrong = bypass_coefficients()
-    script = loop.Script()
-    lr.configure(script)
-    lr.prepare_chain(script, chain, good)
-    lc.write_coefficients(script, chain, wrong)
-    script.write(H.SBD_REG_MU, 0)
+    script = wrong_tables_script(chain)
     start = arm_single_aligned(script, chain)
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
     script.burst = (start + STEP_BURST_FROM, start + STEP_BURST_FROM + STEP_BURST_CYCLES)
@@ -754,8 +766,7 @@ def feedback_step_script():
                        (H.SBD_STEP_COMMIT, "commit")):
         wait_step(script, "run", step, f"at_{name}")
         script.read(H.SBD_REG_BEAT_COUNT, label=("run", f"{name}_beat"))
-    li.finish(script, "run", chain)
-    script.read(H.SBD_REG_IRQ_STATUS, label=("run", "irq"))
+    finish_with_irq(script, "run", chain)
     lcon.settle_and_dump(script, "final", chain)
     return script
 
@@ -786,9 +797,7 @@ WAIT_POINT = 100_000
 
 def commit_wait_script():
     chain = WAIT_CHAIN
-    script = loop.Script()
-    lr.configure(script)
-    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, WAIT_SEED))
+    script = prepared_script(chain, lc.coefficients(lc.RESET_TAPS, WAIT_SEED))
     start = arm_single_aligned(script, chain)
     script.points = {"point": start + WAIT_POINT}
     tag = "run"
@@ -850,13 +859,10 @@ INIT_PENDING_POINT = 50_000
 def init_pending_script():
     chain = INIT_PENDING_CHAIN
     old, new = (lc.coefficients(lc.RESET_TAPS, seed) for seed in INIT_PENDING_SEEDS)
-    script = loop.Script()
-    lr.configure(script)
-    lr.prepare_chain(script, chain, old)
+    script = prepared_script(chain, old)
     lc.write_coefficients(script, chain, new)
     script.write(H.SBD_REG_IRQ_STATUS, MAX32)
-    start = (script.cycle + 16384) & ~15
-    lc.align_to_beat(script, start, ("init", "aligned"))
+    start = aligned_start(script, "init")
     script.points = {"point": start + INIT_PENDING_POINT}
     script.write(chain_reg(chain, "COMMIT_BEAT"), start + INIT_PENDING_POINT)
     script.write(chain_reg(chain, "COMMIT"), 0)
@@ -868,10 +874,7 @@ def init_pending_script():
     script.read(H.SBD_REG_BEAT_COUNT, label=("init", "idle_beat"))
     script.read(chain_reg(chain, "ACT_STATUS"), label=("init", "act_status"))
     script.write(chain_reg(chain, "ACT_CTRL"), 0)
-    lcon.settle_and_dump(script, "first", chain)
-    script.write(chain_reg(chain, "COMMIT_BEAT"), 0)
-    script.write(chain_reg(chain, "COMMIT"), 0)
-    lcon.settle_and_dump(script, "second", chain)
+    dump_both_banks(script, chain)
     script.read(H.SBD_REG_IRQ_STATUS, label=("second", "irq"))
     return script
 
@@ -886,11 +889,8 @@ def check_init_pending(script):
         act = regs["act_status"]
         check("init/both_loaded", act & (ACT_LOADED | ACT_PENDING) == ACT_LOADED,
               f"ACT_STATUS {act:x}")
-        engine = groups["second"]["regs"]["irq"] & li.ENGINE
-        check("second/no_engine_event", engine == 0, li.names(engine))
         old, new = (lc.coefficients(lc.RESET_TAPS, seed) for seed in INIT_PENDING_SEEDS)
-        for tag in ("first", "second"):
-            lcon.check_dac(check, tag, windows.get(tag), INIT_PENDING_CHAIN, new, old)
+        check_both_banks(check, groups, windows, INIT_PENDING_CHAIN, new, old)
     return analyse
 
 
@@ -903,17 +903,14 @@ LIMIT_DUMP = 512
 
 def limit_zero_script():
     chain = LIMIT_CHAIN
-    script = loop.Script()
-    lr.configure(script)
-    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, LIMIT_SEED))
+    script = prepared_script(chain, lc.coefficients(lc.RESET_TAPS, LIMIT_SEED))
     script.write(chain_reg(chain, "GAIN_LIMIT"), 0)
     start_single(script, chain)
     wait_step(script, "run", H.SBD_STEP_VERIFY_AFTER, "at_verify_after")
     script.dump(LIMIT_DUMP, 1 << chain, "zero")
     script.read(H.SBD_REG_SEQ_STATUS, label=("run", "after_dump"))
     finish(script, "run")
-    lcon.settle_and_dump(script, "final", chain)
-    lcon.closing_state(script, "final", chain)
+    final_dump(script, chain)
     return script
 
 
@@ -946,9 +943,7 @@ LEAD_SLACK = 48
 
 def lead_script():
     chain = LEAD_CHAIN
-    script = loop.Script()
-    lr.configure(script)
-    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, LEAD_SEED))
+    script = prepared_script(chain, lc.coefficients(lc.RESET_TAPS, LEAD_SEED))
     for lead in LEADS:
         tag = f"lead{lead}"
         script.write(H.SBD_REG_COMMIT_LEAD, lead)
@@ -997,9 +992,7 @@ MASK_SELECT = 4 * H.SBD_RST_SETTLE
 
 
 def empty_mask_script():
-    script = loop.Script()
-    lr.configure(script)
-    lr.prepare_chain(script, MASK_CHAIN, lc.coefficients(lc.RESET_TAPS, MASK_SEED))
+    script = prepared_script(MASK_CHAIN, lc.coefficients(lc.RESET_TAPS, MASK_SEED))
     script.write(H.SBD_REG_IRQ_STATUS, MAX32)
     script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
     # A start in idle mode
@@ -1007,9 +1000,7 @@ def empty_mask_script():
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
     script.at(script.cycle + MASK_LOOK)
     script.read(H.SBD_REG_SEQ_STATUS, label=("idle_mode", "later"))
-    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
-    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
-                label=("idle_mode", "idle"))
+    stop_and_wait(script, "idle_mode")
     script.read(H.SBD_REG_IRQ_STATUS, label=("idle_mode", "irq"))
 
     tag = "run"
@@ -1025,9 +1016,7 @@ def empty_mask_script():
                  | 1 << (H.SBD_SEQ_CTRL_MASK_SHIFT + MASK_CHAIN))
     script.at(script.cycle + MASK_SELECT)
     script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "picked"))
-    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
-    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
-                label=(tag, "idle"))
+    stop_and_wait(script, tag)
     script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "status"))
     script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
     lc.read_memory(script, MASK_CHAIN, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
@@ -1084,12 +1073,7 @@ def init_script():
     script.read(chain_reg(chain, "ACT_CTRL"), label=("init", "act_ctrl"))
     script.write(chain_reg(chain, "ACT_CTRL"), 0)
     script.read(chain_reg(chain, "ACT_CTRL"), MAX32, 0)
-    lcon.settle_and_dump(script, "first", chain)
-
-    # The other bank, through a late commit
-    script.write(chain_reg(chain, "COMMIT_BEAT"), 0)
-    script.write(chain_reg(chain, "COMMIT"), 0)
-    lcon.settle_and_dump(script, "second", chain)
+    dump_both_banks(script, chain)
     script.read(chain_reg(chain, "ACT_STATUS"), label=("second", "act_status"))
     script.read(H.SBD_REG_IRQ_STATUS, label=("second", "irq"))
     return script
@@ -1104,12 +1088,8 @@ def check_init(groups, check, windows):
     first = act & H.SBD_ACT_STATUS_BANK
     second = groups["second"]["regs"]["act_status"] & H.SBD_ACT_STATUS_BANK
     check("second/swapped", second != first, f"bank {first} then {second}")
-    engine = groups["second"]["regs"]["irq"] & li.ENGINE
-    check("second/no_engine_event", engine == 0, li.names(engine))
-    coef = lcon.old_coefficients()
-    for tag in ("first", "second"):
-        lcon.check_dac(check, tag, windows.get(tag), INIT_CHAIN, coef, lc.coefficients(
-            lc.RESET_TAPS, INIT_SEED))
+    check_both_banks(check, groups, windows, INIT_CHAIN, lcon.old_coefficients(),
+                     lc.coefficients(lc.RESET_TAPS, INIT_SEED))
 
 
 CASES = {
