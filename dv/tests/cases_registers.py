@@ -358,9 +358,22 @@ class Registers:
             value |= 1
         return value
 
+    def write_signature(self, addr):
+        self.write(addr, self.signature(addr))
+
     def reset(self, cycle, length):
         self.case.reset(cycle, length)
         self.clear_state()
+
+
+def finish_trimmed(case):
+    """Finish the case eight cycles after its last command."""
+    case.cycles = case.now + 8
+    if case.cycles > len(case.tvalid):
+        raise AssertionError(f"case needs {case.cycles} cycles")
+    case.tvalid = case.tvalid[:case.cycles]
+    case.tdata = case.tdata[:case.cycles]
+    return case.finish()
 
 
 def register_walk():
@@ -381,25 +394,25 @@ def register_walk():
     targets += [a(name, chain) for chain in range(CHAINS) for name in per_chain]
     for index, addr in enumerate(targets):
         regs.walk(addr, strobe=index)
-        regs.write(addr, regs.signature(addr))
+        regs.write_signature(addr)
 
     # Registers with write rules, walked as they are and with the rule bits held
     sequencer = a("SEQ_CTRL")
     regs.walk(sequencer)
     regs.walk(sequencer, drop=h.SBD_SEQ_CTRL_MODE_MASK, strobe=3)
-    regs.write(sequencer, regs.signature(sequencer))
+    regs.write_signature(sequencer)
     for chain in range(CHAINS):
         limit = a("GAIN_LIMIT", chain)
         regs.walk(limit, drop=0xFFFF8000, strobe=chain)
-        regs.write(limit, regs.signature(limit))
+        regs.write_signature(limit)
         ctrl = a("CFR_CTRL", chain)
         regs.walk(ctrl, strobe=chain + 4)
         regs.walk(ctrl, drop=h.SBD_CFR_CTRL_EN1 | h.SBD_CFR_CTRL_EN2, strobe=chain + 8)
-        regs.write(ctrl, regs.signature(ctrl))
+        regs.write_signature(ctrl)
         act = a("ACT_CTRL", chain)
         regs.walk(act, strobe=chain + 1)
         regs.walk(act, keep=h.SBD_ACT_CTRL_BYPASS, strobe=chain + 5)
-        regs.write(act, regs.signature(act))
+        regs.write_signature(act)
 
     # Counters clear on any write, read-only registers ignore every write
     for index, addr in enumerate(regs.registers()):
@@ -548,12 +561,7 @@ def register_walk():
     regs.sweep()
     regs.read(a("SEQ_STATUS"))
 
-    case.cycles = case.now + 8
-    if case.cycles > len(case.tvalid):
-        raise AssertionError(f"case needs {case.cycles} cycles")
-    case.tvalid = case.tvalid[:case.cycles]
-    case.tdata = case.tdata[:case.cycles]
-    return case.finish()
+    return finish_trimmed(case)
 
 
 def apb_in_reset():
@@ -570,7 +578,7 @@ def apb_in_reset():
             name, _ = regs.map[addr]
             if name in ("COMMIT", "SEQ_CMD", "PULSE_DATA", "MEM_DATA", "TBL_SLOPE"):
                 continue
-            regs.write(addr, regs.signature(addr))
+            regs.write_signature(addr)
         regs.write(a("PULSE_ADDR"), 0)
         regs.write(a("PULSE_DATA"), 0x12345678)
         regs.write(a("TBL_ADDR"), 0x3000)
@@ -620,23 +628,15 @@ def apb_in_reset():
         raise AssertionError(f"{len(remaining)} registers not written in reset")
 
     # Short resets with the write held to the last reset cycle
-    start = case.now + 2
-    regs.reset(start, 6)
-    case.write_in_reset(a("IRQ_ENABLE"), MAX32, start + 1, 5)
-    regs.sweep()
-    start = case.now + 2
-    regs.reset(start, 3)
-    case.write_in_reset(a("ACT_TAPS", 3), 0, start + 1, 2)
-    regs.sweep()
+    for addr, data, length in ((a("IRQ_ENABLE"), MAX32, 6), (a("ACT_TAPS", 3), 0, 3)):
+        start = case.now + 2
+        regs.reset(start, length)
+        case.write_in_reset(addr, data, start + 1, length - 1)
+        regs.sweep()
     regs.write(a("PULSE_ADDR"), 0)
     regs.read(a("PULSE_DATA"))
 
-    case.cycles = case.now + 8
-    if case.cycles > len(case.tvalid):
-        raise AssertionError(f"case needs {case.cycles} cycles")
-    case.tvalid = case.tvalid[:case.cycles]
-    case.tdata = case.tdata[:case.cycles]
-    return case.finish()
+    return finish_trimmed(case)
 
 
 def late_commit_clear():
