@@ -182,6 +182,8 @@ module tb_gates_sequencer;
   integer unknown;
   integer seed;
 
+`include "tb_gates_idle.vh"
+
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
@@ -240,24 +242,7 @@ module tb_gates_sequencer;
     solve_pivot_fail = 1'b0;
     gen_done = 1'b0;
 
-    for (cycle = 0; cycle < IDLE_CYCLES; cycle = cycle + 1) begin
-      @(negedge clk);
-      if (^control === 1'bx) begin
-        unknown = unknown + 1;
-        if (unknown <= 5) begin
-          $display("cycle %0d after reset: control outputs %b", cycle, control);
-        end
-      end
-      beat_count = beat_count + 1'b1;
-    end
-
-    if (unknown != 0) begin
-      $display("FAIL: control outputs unknown in %0d of %0d cycles after reset", unknown,
-               IDLE_CYCLES);
-    end else begin
-      $display("PASS: %0d control outputs known for %0d cycles after reset", CONTROL_W,
-               IDLE_CYCLES);
-    end
+    check_idle;
     $finish;
   end
 
