@@ -438,6 +438,12 @@ in decide also rolls back once the compare has finished, even when the
 compare would keep the new tables. A change of mask or mode applies from
 the next chain selection.
 
+An iteration never changes its chain, whatever is written to ``SEQ_CTRL``
+while it runs. When a continuous iteration ends and the mode reads single,
+the engine runs one single iteration on the chain field of that cycle and
+then goes idle, and a single iteration always ends in idle, whatever the mode
+then reads.
+
 Units
 -----
 

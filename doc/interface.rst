@@ -470,6 +470,15 @@ first, with sign-extended 18-bit coefficient parts. An accumulator item is the
 are ``dc`` and items 24 to 47 are ``x0``. The pending coefficients stay
 readable after a stop has discarded them, until the next solve.
 
+The engine replaces the current and previous coefficients of a chain as
+whole vectors, one cycle after it requests the swap of commit (the pending
+vector becomes current and the current one previous) and one cycle after it
+requests the swap back of decide (the previous vector becomes current again).
+Each ``MEM_DATA`` read returns the word of its setup-phase cycle, so a read
+of memories 3 and 4 during commit or decide is never refused but can mix
+two vectors when it spans one of these cycles. Software that needs one
+consistent vector reads it while the chain is not owned.
+
 .. list-table::
    :header-rows: 1
 
@@ -519,6 +528,14 @@ The step field of ``SEQ_STATUS`` reads 0 (idle), 1 (select), 2 (capture),
 3 (align), 4 (correlate), 5 (solve), 6 (generate), 7 (verify before),
 8 (commit), 9 (verify after), 10 (decide) or 11 (initialise).
 
+An iteration, and likewise an initialise, owns the chain named by the chain
+field of ``SEQ_STATUS`` in every cycle in which the busy bit is set.
+Ownership starts in the first cycle that reads step 1 or 11, and ends after
+one closing cycle that reads step 0 with busy still set. In continuous
+mode this closing cycle still belongs to the chain that has just finished,
+and the next chain is owned from the first cycle of its select step. The
+stop pending bit clears one cycle after busy.
+
 Engine access rules
 ~~~~~~~~~~~~~~~~~~~
 
@@ -529,22 +546,27 @@ dropped (``GAIN_LIMIT`` = 0x10000 writes 0):
 - ``SEQ_CTRL`` with mode 3, ``REFINE`` above 20, ``COMMIT_LEAD`` above 256,
   and ``GAIN_LIMIT`` above 32767 or while an iteration owns its chain;
 - ``SEQ_CMD`` with start or initialise while the engine is busy, or with
-  both bits at once;
+  more than one of its three bits set, whether the engine is busy or not;
 - ``MEM_DATA`` with a memory number above 6, a word index at or past the
   end of the memory (the Words column above), a read of memories 0, 1, 2, 5
   or 6 while the engine is busy, and a write to any memory other than the
   current coefficients, or to them while an iteration owns the chain;
 - a shadow-table write, ``ACT_TAPS`` write or shift change for a chain that
-  an iteration owns, and a ``COMMIT`` for such a chain between its generate
-  and decide steps.
+  an iteration owns, and a ``COMMIT`` for such a chain from the first cycle
+  of its generate step to the last cycle of decide, or during initialise.
+
+Initialise is covered by every rule above that names an iteration, because it
+owns its chain in the same way.
 
 Only accepted ``MEM_DATA`` accesses step the address. A stop request is
 ignored during initialise. A stop written while the engine is idle is
 accepted and has no effect: the stop pending bit stays clear, no status or
 interrupt bit changes, and the next start runs a normal iteration. A
 software commit for the chain under capture is held, with its point and
-lane, until the capture has ended, and counts as pending meanwhile. If its
-point has passed by then, it is taken as a late commit. A capture starts
+lane, until the capture try has ended, and counts as pending meanwhile. It
+is then taken as a ``COMMIT`` written in the first cycle after the try (the
+first cycle of align, or of the hold-off before the next try), so if its
+point has passed by then, it is a late commit. A capture starts
 only when the chain has had no commit pending for 16 cycles. A ``RETRY``
 count of zero gives one try.
 
@@ -559,6 +581,82 @@ coefficients are dropped. A failed verify alignment does not raise
 verify capture that is still discarded after its last try also marks the
 chain skipped, as a main capture would. It raises ``SKIPPED`` and sets the
 bit of the chain in ``SEQ_STATUS[19:16]``.
+
+A stop ends the iteration with the outcome below, which depends on where it
+takes effect. The table gives the bits that the stop itself raises. A step
+that fails in the cycle in which the stop takes effect still raises its own
+bit, as a capture does with ``SKIPPED`` after its last try.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stop takes effect
+     - Tables and coefficients
+     - Status bits
+     - ``ITER_CYCLES``
+   * - Before the engine has requested its swap (select to verify before)
+     - unchanged, pending coefficients dropped
+     - none
+     - unchanged
+   * - After the swap, before decide (commit, verify after)
+     - rolled back
+     - ``ROLLBACK``
+     - unchanged
+   * - In decide
+     - rolled back once the compare has finished
+     - ``ROLLBACK`` and ``ITER_DONE``
+     - updated
+
+Engine settings
+~~~~~~~~~~~~~~~
+
+Apart from ``GAIN_LIMIT``, the engine settings are accepted while the
+engine is busy. Each one is read by the steps below, so a write takes effect
+from the next read. When a write lands
+while a step that reads the register runs, that step can use either value,
+except where the table names a single cycle in which the value is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Read
+   * - ``SEQ_CTRL`` mode and mask
+     - in the cycle of the start command, and at the end of every iteration
+       to choose the next one (adaptation description, section Sequencer)
+   * - ``SEQ_CTRL`` chain
+     - in the cycle of the start or initialise command, and at the end of a
+       continuous iteration that finds single mode
+   * - ``SEQ_CTRL`` lane rotation
+     - at the start of correlate, which the refinement in solve reuses, and
+       at the start of the correlator pass of each verify step
+   * - ``SETTLE``
+     - in the first cycle of select, and after the swap in commit
+   * - ``RETRY``
+     - the tries at the start of each capture step (capture, verify before
+       and verify after), the hold-off at the start of each hold-off
+   * - ``CLIP_MAX``
+     - at every beat of a capture try
+   * - ``LOW_POWER``
+     - once, at the end of each capture try
+   * - ``ALIGN_RATIO``
+     - in the delay search of align
+   * - ``LOADING``
+     - at the start of solve
+   * - ``REFINE``, ``REFINE_THRESHOLD``
+     - during solve, after the first substitutions
+   * - ``MU``
+     - at the end of solve, in the damped update
+   * - ``GAIN_LIMIT``
+     - in generate and initialise, and refused while the chain is owned
+   * - ``VERIFY_MARGIN``
+     - during the compare in decide
+   * - ``COMMIT_LEAD``
+     - in the cycle in which a swap is requested, in commit, decide or
+       initialise
+
+For example, ``MU`` written in correlate applies to the update of the same
+iteration, and ``MU`` written in generate applies from the next one.
 
 Interrupt
 ~~~~~~~~~
@@ -624,6 +722,17 @@ cycle.
      - ``c + 149``, one cycle after the beat is on ``m_dac_data``
    * - Late commit written at ``C``
      - ``C + 3``
+   * - Late commit held by a capture try, ``A`` being the first cycle after
+       the try
+     - ``A + 3``
+   * - ``ITER_DONE`` and ``ROLLBACK``
+     - the first cycle after the iteration, in which ``SEQ_STATUS`` reads busy
+       clear, or step 1 of the next iteration in continuous mode
+   * - ``PIVOT_FAIL`` and ``ALIGN_FAIL``
+     - the first cycle after solve or align, which reads step 0
+   * - Discarded capture try, with ``SKIPPED`` after the last try
+     - the first cycle after the try, in the hold-off or in the step that
+       follows
 
 Access rules and timing
 -----------------------

@@ -319,14 +319,16 @@ of a dump with the actuator model of the tables of the old coefficients.
    * - ``control_stop_early``
      - a stop in select, capture, align, correlate and solve (refinement
        included) leaves the coefficients, the active bank and the DAC output
-       as they were
+       as they were, and raises no engine status bit
    * - ``control_stop_late``
-     - a stop in generate or verify before discards the pending coefficients,
-       and a stop in commit or verify after rolls the commit back, with the
-       DAC output back on the old tables
+     - a stop in generate or verify before discards the pending coefficients
+       and raises no engine bit, and a stop in commit or verify after rolls
+       the commit back with ``ROLLBACK`` alone, with the DAC output back on
+       the old tables. ``ITER_CYCLES`` stays zero
    * - ``control_stop_decide``
-     - a stop in decide, which comes after the commit, rolls it back as well
-       (run as the suite ``loop_stop_decide``)
+     - a stop in decide, which comes after the commit, rolls it back as well,
+       with ``ROLLBACK`` and ``ITER_DONE`` and a new ``ITER_CYCLES`` (run as
+       the suite ``loop_stop_decide``)
    * - ``control_mask_mode``
      - a mask change during the capture of one chain applies at the next
        selection, and idle mode written during an iteration lets it finish and
@@ -575,9 +577,10 @@ checks what the specification does fix and prints what it observes.
      - Outcome given in
      - Cases
    * - Status bit set by its event and cleared by W1C in one cycle
-     - Interrupt
+     - Interrupt, Event timing
      - ``dir_late_commit_clear``, ``dir_counters_irq`` (engine bits not
-       checked, because their event cycle is not given)
+       checked), ``edge_stop_idle`` (cycle of ``ITER_DONE`` against busy),
+       ``edge_held_commit`` (late commit of a held commit)
    * - Counter increment and clearing write in one cycle, two increments in one
        cycle
      - Chain registers
@@ -615,31 +618,35 @@ checks what the specification does fix and prints what it observes.
      - Engine access rules
      - ``engine_access_rules``, ``guard_commit_steps``, ``guard_commit_pending``
    * - The same accesses while initialise runs on the chain
-     - not stated
+     - Engine access rules
      - ``edge_init_access``
    * - ``COMMIT_BEAT`` written while the engine commits on the chain
      - Commit (the engine swap uses ``COMMIT_LEAD``)
      - ``edge_engine_commit_beat``
    * - Start, stop and initialise in one ``SEQ_CMD`` write
-     - Engine access rules while busy, not stated while idle
-     - ``edge_cmd_pairs``
+     - Engine access rules
+     - ``edge_cmd_pairs``, ``dir_register_walk``
    * - Stop against each step
-     - Sequencer (adaptation description)
+     - Engine access rules (outcome and status bits), Sequencer (adaptation
+       description)
      - ``control_stop_early``, ``control_stop_late``, ``control_stop_decide``,
        ``edge_stop_idle``, ``engine_access_rules`` (initialise)
    * - Stop in the hold-off between two tries of a capture
      - not stated
      - ``edge_stop_holdoff``
    * - Mode, mask or chain written during an iteration
-     - Sequencer (mask and mode only)
+     - Sequencer
      - ``control_mask_mode``, ``edge_mode_switch``
    * - Engine settings written during an iteration
-     - not stated
-     - none (``corner_verify_discard`` and ``edge_verify_skip`` rely on a
-       ``LOW_POWER`` write taking effect at the next capture)
+     - Engine settings
+     - ``edge_mode_switch`` and ``edge_engine_commit_beat`` (``MU`` only),
+       ``corner_verify_discard`` and ``edge_verify_skip`` (``LOW_POWER``)
    * - Memory reads while the engine updates the coefficients
-     - not stated
-     - none
+     - Registers (memory table)
+     - ``edge_engine_commit_beat`` (reads in commit only)
+   * - Ownership of a chain against the step field
+     - Registers (step field)
+     - ``edge_stop_idle`` (the closing cycle only)
    * - Reset against an APB access in the first cycle after it
      - APB, Reset
      - ``edge_setup_in_reset``, ``dir_reset_traffic``, ``dir_apb_in_reset``,
@@ -657,22 +664,25 @@ The new cases are each a suite of ``run.py`` like the other edge cases.
        the capture, reads as pending, refuses a second ``COMMIT``, takes a new
        ``COMMIT_BEAT``, and still swaps at its own point (``ACT_STATUS`` read
        with setup phases at ``n``, ``n + 2`` and ``n + 4``) without
-       ``LATE_COMMIT``
+       ``LATE_COMMIT``. A second one, whose point passes during the capture,
+       raises ``LATE_COMMIT`` three cycles after the try ends, judged from
+       the ``irq`` log against ``SEQ_STATUS`` read every other cycle
    * - ``edge_engine_commit_beat``
      - ``COMMIT_BEAT`` written in the engine's commit step is accepted and
        kept, and the engine swap is neither moved nor late, although both
-       values name past beats
+       values name past beats. The current and previous coefficients read
+       in commit are the pending and the old vector, and ``MU`` written in
+       commit leaves the pending vector of the iteration as it was
    * - ``edge_cmd_pairs``
      - start with stop, stop with initialise and all three bits, written
        in correlate, are refused and leave no stop pending, so the iteration
-       reaches solve. The answer to the first two pairs with the engine idle
-       is printed
+       reaches solve. With the engine idle these and start with initialise
+       are refused as well and start nothing
    * - ``edge_init_access``
      - a gain limit, coefficient, table, taps and ``COMMIT`` write for the
        chain under initialise, each with the value the chain holds or gets.
-       The answer is printed, a refused write changes nothing and a taken one
-       shows, and both banks then give the actuator output of the current
-       coefficients
+       Each is refused and changes nothing, and both banks then give the
+       actuator output of the current coefficients
    * - ``edge_stop_holdoff``
      - a stop in the hold-off after the first discarded try leaves the engine
        idle with the coefficients, the banks and the loaded flags as before.
@@ -680,17 +690,30 @@ The new cases are each a suite of ``run.py`` like the other edge cases.
    * - ``edge_mode_switch``
      - a chain written during a single iteration, and a switch from
        continuous to single mode on another chain during the first capture,
-       leave the running iteration on its chain to ``ITER_DONE``. What the
-       engine starts next is printed
+       leave the running iteration on its chain to ``ITER_DONE``. The engine
+       then runs one single iteration on the new chain and stays idle.
+       ``MU`` 0 written in the capture of the first iteration makes its
+       pending vector equal to the current one
 
-On the present RTL the idle start with stop starts an iteration and drops
-the stop, and the idle stop with initialise runs the initialise. Every
-access during initialise is refused. A stop in the hold-off takes effect
-only after the remaining tries (13,700 cycles with a hold-off of 4,096),
-with ``SKIPPED`` and the skip bit. After the switch to single mode the engine
-starts a single iteration on the new chain. All six cases pass. Each was
-seen to fail with a fault put into a copy of its expectations (the status
-reads one cycle late, the refused pairs expected to be taken).
+``edge_stop_idle`` also reads ``SEQ_STATUS`` every other cycle from early in
+verify after to past the end of the iteration, and checks in every read that
+``irq`` (only the engine bits enabled) is high exactly when busy is clear,
+and that busy with step 0 is read at most once, right before busy falls.
+Because the reads are two cycles apart, this and the late-commit timing of
+``edge_held_commit`` pin the cycle to within two cycles, not to one. The
+timing of ``PIVOT_FAIL``, ``ALIGN_FAIL``, ``SKIPPED`` and the discard
+counters, and the engine settings other than ``MU`` and ``LOW_POWER``, are
+not checked.
+
+A stop in the hold-off takes effect only after the remaining tries (13,700
+cycles with a hold-off of 4,096), with ``SKIPPED`` and the skip bit, and
+``edge_stop_holdoff`` still prints this. Before the rule on several command
+bits was made, the idle start with stop started an iteration and dropped the
+stop, and the idle stop with initialise ran the initialise, so the rule now
+refuses both. Every check of the cases above is an assertion except that one
+print. The two timing checks were seen to fail with a fault put into a copy of
+their expectations (``irq`` expected two cycles early, the late commit two
+cycles late).
 
 Adaptation corner cases
 -----------------------

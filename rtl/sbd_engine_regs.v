@@ -473,7 +473,9 @@ module sbd_engine_regs (
   // Access rules
   wire [`SBD_SEQ_MODE_W-1:0] wr_mode = access_wdata[`SBD_SEQ_CTRL_MODE_LSB+:`SBD_SEQ_MODE_W];
   wire cmd_runs = access_wdata[`SBD_SEQ_CMD_START] | access_wdata[`SBD_SEQ_CMD_INIT];
-  wire cmd_both = access_wdata[`SBD_SEQ_CMD_START] & access_wdata[`SBD_SEQ_CMD_INIT];
+  wire cmd_several = (access_wdata[`SBD_SEQ_CMD_START] & access_wdata[`SBD_SEQ_CMD_STOP]) |
+      (access_wdata[`SBD_SEQ_CMD_START] & access_wdata[`SBD_SEQ_CMD_INIT]) |
+      (access_wdata[`SBD_SEQ_CMD_STOP] & access_wdata[`SBD_SEQ_CMD_INIT]);
   wire idle_memory = mem_sel_reg == `SBD_MEM_COEF || mem_sel_reg == `SBD_MEM_PREV;
   wire read_only = access_reg == R_SEQ_STATUS || (access_reg >= R_ALIGN_DELAY &&
       access_reg <= R_UNREFINED);
@@ -484,7 +486,7 @@ module sbd_engine_regs (
     rule_err = 1'b0;
     case (access_reg)
       R_SEQ_CTRL:    rule_err = access_write && wr_mode == MODE_BAD;
-      R_SEQ_CMD:     rule_err = access_write && ((cmd_runs && busy) || cmd_both);
+      R_SEQ_CMD:     rule_err = access_write && ((cmd_runs && busy) || cmd_several);
       R_REFINE:      rule_err = access_write && access_wdata[4:0] > `SBD_REFINE_MAX;
       R_COMMIT_LEAD: rule_err = access_write && access_wdata[8:0] > `SBD_COMMIT_LEAD_MAX;
       R_GAIN_LIMIT: begin

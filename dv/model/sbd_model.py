@@ -95,6 +95,7 @@ REG_MEM_ADDR = 0x0D0
 REG_MEM_DATA = 0x0D4
 SEQ_START = 0x1
 SEQ_INIT = 0x4
+SEQ_STOP = 0x2
 
 # Engine memories behind MEM_DATA, in words
 MEM_WORDS = {0: 8193, 1: 8193, 2: 1956, 3: 48, 4: 48, 5: 48, 6: 96}
@@ -501,7 +502,7 @@ class _Segment:
                     rdata = 0 if off == REG_SEQ_CMD else engine[off]
                     if write and off == REG_SEQ_CMD:
                         # A stop while the engine is idle is accepted and does nothing
-                        if data & SEQ_START and data & SEQ_INIT:
+                        if bin(data & (SEQ_START | SEQ_STOP | SEQ_INIT)).count("1") > 1:
                             ok = False
                         elif data & (SEQ_START | SEQ_INIT) and strb == 0xF:
                             raise ModelError("the model keeps the adaptation engine idle")

@@ -255,7 +255,7 @@ class Registers:
             return True
         if name == "SEQ_CMD":
             start, init = self.h.SBD_SEQ_CMD_START, self.h.SBD_SEQ_CMD_INIT
-            if field & start and field & init:
+            if bin(field & (start | self.h.SBD_SEQ_CMD_STOP | init)).count("1") > 1:
                 return False
             if field & (start | init):
                 raise ValueError("the walk never starts the engine")
@@ -411,7 +411,7 @@ def register_walk():
             regs.write(addr, MAX32, strb=index % 15)
             regs.read(addr)
 
-    # Commands: a stop alone is accepted with the engine idle, start with initialise refused
+    # Commands: a stop alone is accepted with the engine idle, two or more bits refused
     command = a("SEQ_CMD")
     start_or_init = h.SBD_SEQ_CMD_START | h.SBD_SEQ_CMD_INIT
     for index, pattern in enumerate(patterns()):

@@ -137,6 +137,7 @@ def stop_script(steps):
         script.read(REG_SEQ_STATUS, label=(tag, "stopping"))
         # The stop waits for the end of the step, which is long for correlate
         script.wait(REG_SEQ_STATUS, loop.SEQ_BUSY, 0, lc.STEP_TIMEOUT, label=(tag, "idle"))
+        script.read(loop.REG_ITER_CYCLES, label=(tag, "iter_cycles"))
         settle_and_dump(script, tag)
         closing_state(script, tag)
     return script
@@ -158,9 +159,14 @@ def check_stops(groups, check, windows, steps):
         pending = check_restored(check, name, group, coef)
         act = regs["act_status"]
         check(f"{name}/same_bank", act & 0x3 == before & 0x1, f"ACT_STATUS {act:x}, before {before:x}")
-        # The spec names the outcome of a late stop but not its interrupt bit, so ROLLBACK is reported
-        print(f"  info {name}: IRQ_STATUS {regs['irq']:08x}, ROLLBACK "
-              f"{'set' if regs['irq'] & lc.ROLLBACK else 'clear'}")
+        # Nothing before the swap, ROLLBACK after it, and ITER_DONE as well from decide
+        want = STOP_BITS.get(step, 0)
+        bits = regs["irq"] & loop.IRQ_ENGINE
+        check(f"{name}/engine_bits", bits == want,
+              f"got {loop.irq_names(bits) or 'none'}, want {loop.irq_names(want) or 'none'}")
+        cycles = regs["iter_cycles"]
+        check(f"{name}/iter_cycles", 0 < cycles <= lc.ITER_BUDGET if step == 10 else cycles == 0,
+              f"ITER_CYCLES {cycles}")
         if step >= 5:
             check(f"{name}/solved", not np.array_equal(pending, coef),
                   "pending coefficients differ from the old ones")
@@ -168,6 +174,7 @@ def check_stops(groups, check, windows, steps):
         check_dac(check, name, windows.get(name), CHAIN, coef, other)
 
 
+STOP_BITS = {8: lc.ROLLBACK, 9: lc.ROLLBACK, 10: lc.ROLLBACK | lc.ITER_DONE}
 STOPS_EARLY = (1, 2, 3, 4, 5)
 STOPS_LATE = (6, 7, 8, 9)
 STOPS_DECIDE = (10,)

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Closed-loop cases for edge rules of the APB, engine access, commit and reset."""
+import os
 import sys
 
 import numpy as np
@@ -43,6 +44,8 @@ def field(value, mask, shift=0):
 STOP_CHAIN = 1
 STOP_SEED = 71
 IDLE_GAP = 256
+# Back-to-back reads from early in verify after, past the end of decide
+END_READS = 8000
 
 
 def stop_idle_script():
@@ -71,6 +74,12 @@ def stop_idle_script():
     script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, H.SBD_STEP_CORRELATE,
                 lc.ITER_TIMEOUT, label=(tag, "correlate"))
     script.read(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STOP, 0)
+
+    # SEQ_STATUS read every other cycle across the end, against the irq log
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, H.SBD_STEP_VERIFY_AFTER,
+                lc.ITER_TIMEOUT, label=(tag, "verify_after"))
+    for index in range(END_READS):
+        script.read(H.SBD_REG_SEQ_STATUS, label=("end", index))
     script.wait(H.SBD_REG_IRQ_STATUS, li.ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
                 label=(tag, "event"))
     script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
@@ -83,7 +92,48 @@ def stop_idle_script():
     return script
 
 
-def check_stop_idle(groups, check, windows):
+def irq_levels(folder):
+    """irq level changes of the run, as (cycles, levels) in increasing cycle order."""
+    with open(os.path.join(folder, "irq.txt")) as handle:
+        rows = [line.split() for line in handle if line.strip()]
+    return np.array([int(row[0]) for row in rows]), np.array([int(row[1]) for row in rows])
+
+
+def irq_at(levels, cycle):
+    """irq in the given cycle, numbered as the setup phases of the read log."""
+    cycles, values = levels
+    index = np.searchsorted(cycles, cycle, side="right") - 1
+    return int(values[index]) if index >= 0 else 0
+
+
+def check_end_timing(check, group, levels):
+    """ITER_DONE and ROLLBACK are visible from the first cycle that reads busy clear."""
+    # The log gives the access phase, and the value is that of the setup phase before it
+    reads = sorted((group["cycles"][index] - 1, value) for index, value in group["regs"].items())
+    busy = [(cycle, bool(value & H.SBD_SEQ_STATUS_BUSY)) for cycle, value in reads]
+    falls = [later for (_, was), (later, now) in zip(busy, busy[1:]) if was and not now]
+    check("end/busy_falls_once", len(falls) == 1 and not busy[-1][1],
+          f"{len(falls)} falls in {len(busy)} reads")
+    closing = [cycle for cycle, value in reads
+               if value & (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STEP_MASK)
+               == H.SBD_SEQ_STATUS_BUSY]
+    check("end/one_closing_cycle", len(closing) <= 1 and all(cycle + 2 in falls
+                                                             for cycle in closing),
+          f"busy with step 0 read in cycles {closing[:4]}, busy falls by {falls[:1]}")
+    wrong = [cycle for cycle, on in busy if irq_at(levels, cycle) == on]
+    check("end/irq_with_busy_clear", not wrong,
+          f"{len(wrong)} reads where irq does not equal busy clear, first at "
+          f"{wrong[0] if wrong else '-'}, busy falls by {falls[0] if falls else '-'}")
+
+
+def check_stop_idle(script):
+    def analyse(groups, check, windows):
+        check_end_timing(check, groups["end"], irq_levels(script.folder))
+        check_stop_run(groups, check)
+    return analyse
+
+
+def check_stop_run(groups, check):
     group = groups["run"]
     regs = group["regs"]
     bits = regs["irq"] & li.ENGINE
@@ -406,7 +456,8 @@ PAIR_SEED = 78
 START, STOP, INIT = H.SBD_SEQ_CMD_START, H.SBD_SEQ_CMD_STOP, H.SBD_SEQ_CMD_INIT
 BUSY_PAIRS = (("start_stop", START | STOP), ("stop_init", STOP | INIT),
               ("all", START | STOP | INIT))
-IDLE_PAIRS = (("start_stop", START | STOP), ("stop_init", STOP | INIT))
+IDLE_PAIRS = (("start_stop", START | STOP), ("stop_init", STOP | INIT),
+              ("start_init", START | INIT), ("all", START | STOP | INIT))
 
 
 def cmd_pairs_script():
@@ -432,7 +483,7 @@ def cmd_pairs_script():
     script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.STEP_TIMEOUT,
                 label=("busy", "idle"))
 
-    # With the engine idle the answer is logged, and the engine is brought back to idle
+    # Refused while idle too, and the engine is brought back to idle should one be taken
     for name, bits in IDLE_PAIRS:
         script.write(H.SBD_REG_IRQ_STATUS, MAX32)
         script.write_any(H.SBD_REG_SEQ_CMD, bits, name)
@@ -465,12 +516,11 @@ def check_cmd_pairs(script):
         idle = groups["idle"]["regs"]
         for name, _ in IDLE_PAIRS:
             status = idle[name]
-            print(f"  info idle {name}: pslverr {answers[name]}, SEQ_STATUS {status:08x}, "
-                  f"then IRQ_STATUS {idle[f'{name}_irq']:08x}")
-            if answers[name]:
-                check(f"idle/{name}_refused_changed_nothing",
-                      status & (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STOP) == 0,
-                      f"SEQ_STATUS {status:08x}")
+            check(f"idle/{name}_refused", answers[name] == 1, f"pslverr {answers[name]}")
+            check(f"idle/{name}_changed_nothing",
+                  status & (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STOP) == 0
+                  and idle[f"{name}_irq"] & li.ENGINE == 0,
+                  f"SEQ_STATUS {status:08x}, then IRQ_STATUS {idle[f'{name}_irq']:08x}")
     return analyse
 
 
@@ -484,6 +534,12 @@ HELD_COMMIT_AT = 1536
 HELD_AHEAD = 4000
 HELD_LANE = 2
 HELD_BEAT = 0x00C0FFEE
+# The late part starts two periods in, past the end of the first part
+LATE_START = 2 * loop.PERIOD
+# Ahead of the COMMIT write but well before the end of the capture
+LATE_AHEAD = 64
+# Reads every other cycle from the COMMIT write past the end of the capture
+LATE_READS = 1500
 
 
 def held_commit_script():
@@ -522,10 +578,60 @@ def held_commit_script():
     script.write(H.SBD_REG_SEQ_CMD, STOP)
     script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.STEP_TIMEOUT,
                 label=("held", "idle"))
+
+    # A second held commit whose point passes during the capture, with irq on LATE_COMMIT alone
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    script.write(H.SBD_REG_IRQ_ENABLE, H.SBD_IRQ_LATE_COMMIT(chain))
+    lc.align_to_beat(script, LATE_START, ("late", "start"))
+    script.write(H.SBD_REG_SEQ_CMD, START)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, H.SBD_STEP_CAPTURE,
+                2 * HELD_COMMIT_AT, label=("late", "capture"))
+    commit_beat = LATE_START + HELD_COMMIT_AT
+    lc.align_to_beat(script, commit_beat, ("late", "commit"), 2 * HELD_COMMIT_AT)
+    script.write(chain_reg(chain, "COMMIT_BEAT"), commit_beat + LATE_AHEAD)
+    script.write(chain_reg(chain, "COMMIT"), HELD_LANE)
+    script.read(status, H.SBD_ACT_STATUS_PENDING, H.SBD_ACT_STATUS_PENDING,
+                label=("late", "held"))
+    for index in range(LATE_READS):
+        script.read(H.SBD_REG_SEQ_STATUS, label=("late_steps", index))
+    script.read(H.SBD_REG_IRQ_STATUS, label=("late", "irq"))
+    script.write(H.SBD_REG_SEQ_CMD, STOP)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.STEP_TIMEOUT,
+                label=("late", "idle"))
     return script
 
 
-def check_held_commit(groups, check, windows):
+def check_held_late(check, groups, levels):
+    """LATE_COMMIT of a held commit is visible three cycles after the capture try ends."""
+    group = groups["late_steps"]
+    reads = sorted((group["cycles"][index] - 1, value & H.SBD_SEQ_STATUS_STEP_MASK)
+                   for index, value in group["regs"].items())
+    ends = [(before, after) for (before, was), (after, now) in zip(reads, reads[1:])
+            if was == H.SBD_STEP_CAPTURE and now == H.SBD_STEP_ALIGN]
+    check("late/capture_ends_in_reads", len(ends) == 1,
+          f"{len(ends)} steps from capture to align in {len(reads)} reads")
+    bits = groups["late"]["regs"]["irq"]
+    check("late/late_commit", bits & H.SBD_IRQ_LATE_COMMIT(HELD_CHAIN), f"IRQ_STATUS {bits:08x}")
+    written = groups["late"]["cycles"]["held"]
+    cycles, values = levels
+    rises = [int(cycle) for cycle, value in zip(cycles, values) if value and cycle > written]
+    if not ends or not rises:
+        check("late/irq_rise", False, f"irq rises after the COMMIT write: {rises[:2]}")
+        return
+    # The try ends in a cycle after the last capture read and no later than the first align read
+    before, after = ends[0]
+    check("late/three_after_try", before + 3 < rises[0] <= after + 3,
+          f"irq rises in cycle {rises[0]}, the try ends after cycle {before} and by {after}")
+
+
+def check_held_commit(script):
+    def analyse(groups, check, windows):
+        check_held_first(groups, check)
+        check_held_late(check, groups, irq_levels(script.folder))
+    return analyse
+
+
+def check_held_first(groups, check):
     # The ACT_STATUS, COMMIT and LATE_COMMIT answers are compared by the bench as they happen
     regs = groups["held"]["regs"]
     step = regs["step"] & H.SBD_SEQ_STATUS_STEP_MASK
@@ -609,9 +715,8 @@ def check_init_access(script):
               "" if answers else "answers.txt does not match the script")
         if answers is None:
             return
-        print("  info answers during initialise: "
-              + ", ".join(f"{name} {'refused' if value else 'taken'}"
-                          for name, value in answers.items()))
+        for name in ("gain_limit", "coefficient", "table", "taps", "commit"):
+            check(f"init/{name}_refused", answers[name] == 1, f"pslverr {answers[name]}")
 
         # Whatever the answer, a refused write changes nothing and a taken one shows
         chain = INIT_ACCESS_CHAIN
@@ -630,11 +735,8 @@ def check_init_access(script):
 
         # Initialise leaves both banks loaded with the tables of the current coefficients
         act = regs["act_status"]
-        if answers["taps"]:
-            check("init/both_loaded", act & (ACT_LOADED | H.SBD_ACT_STATUS_PENDING) == ACT_LOADED,
-                  f"ACT_STATUS {act:x}")
-        else:
-            print(f"  info ACT_STATUS {act:x} after a taps write taken during initialise")
+        check("init/both_loaded", act & (ACT_LOADED | H.SBD_ACT_STATUS_PENDING) == ACT_LOADED,
+              f"ACT_STATUS {act:x}")
         if answers["bypass_clear"]:
             check("first/bypass_cleared", False, f"bypass clear refused, ACT_STATUS {act:x}")
             return
@@ -720,6 +822,7 @@ SWITCH_SEED = 84
 SWITCH_MASK = 0b0110
 SWITCH_TO = 3
 SWITCH_LOOK = 4000
+SWITCH_IDLE_LOOK = 20000
 
 
 def switch_step(script, tag, step, name):
@@ -735,16 +838,20 @@ def mode_switch_script():
     script.write(H.SBD_REG_IRQ_STATUS, MAX32)
     script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
 
-    # Single iteration on chain 1, the chain field rewritten in its capture
+    # Single iteration on chain 1, the chain field and MU rewritten in its capture
     script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | 1 << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
     script.write(H.SBD_REG_SEQ_CMD, START)
     switch_step(script, "single", H.SBD_STEP_CAPTURE, "capture")
     script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE
                  | SWITCH_TO << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_MU, 0)
     switch_step(script, "single", H.SBD_STEP_SOLVE, "solve")
     script.write(H.SBD_REG_SEQ_CMD, STOP)
     script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.STEP_TIMEOUT,
                 label=("single", "idle"))
+    script.write(H.SBD_REG_MU, H.SBD_RST_MU)
+    for memory in (H.SBD_MEM_COEF, H.SBD_MEM_PENDING):
+        lc.read_memory(script, 1, memory, 2 * lc.am.COLUMNS, "single")
 
     # Continuous mode switched to a single iteration on another chain in the first capture
     script.write(H.SBD_REG_IRQ_STATUS, MAX32)
@@ -758,11 +865,18 @@ def mode_switch_script():
     script.wait(H.SBD_REG_IRQ_STATUS, li.ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
                 label=("continuous", "event"))
     script.read(H.SBD_REG_IRQ_STATUS, label=("continuous", "irq"))
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
     script.at(script.cycle + SWITCH_LOOK)
     script.read(H.SBD_REG_SEQ_STATUS, label=("continuous", "next"))
-    script.write(H.SBD_REG_SEQ_CMD, STOP)
-    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.ITER_TIMEOUT,
-                label=("continuous", "idle"))
+
+    # The single iteration that follows runs to its end, and the engine stays idle
+    script.wait(H.SBD_REG_IRQ_STATUS, li.ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
+                label=("following", "event"))
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
+                label=("following", "idle"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=("following", "irq"))
+    script.at(script.cycle + SWITCH_IDLE_LOOK)
+    script.read(H.SBD_REG_SEQ_STATUS, label=("following", "later"))
     return script
 
 
@@ -774,6 +888,14 @@ def check_mode_switch(groups, check, windows):
     check("single/keeps_chain", chain_of(single["capture"]) == 1 and chain_of(single["solve"]) == 1,
           f"SEQ_STATUS {single['capture']:08x} in capture, {single['solve']:08x} in solve")
 
+    # MU written in capture is read by the update at the end of solve
+    words = groups["single"]["words"]
+    same = words[H.SBD_MEM_PENDING] == words[H.SBD_MEM_COEF]
+    check("single/mu_zero_applies", same,
+          "pending equals current" if same else "pending differs from current under MU 0")
+    lc.check_coefficients(check, "single/current_kept", words[H.SBD_MEM_COEF],
+                          lc.coefficients(lc.RESET_TAPS, SWITCH_SEED + 1))
+
     regs = groups["continuous"]["regs"]
     first = chain_of(regs["capture"])
     check("continuous/first_in_mask", SWITCH_MASK >> first & 1, f"chain {first}")
@@ -784,9 +906,19 @@ def check_mode_switch(groups, check, windows):
           and not bits & (H.SBD_IRQ_SKIPPED | H.SBD_IRQ_PIVOT_FAIL | H.SBD_IRQ_ALIGN_FAIL),
           li.names(bits))
     following = regs["next"]
-    print(f"  info {SWITCH_LOOK} cycles after the iteration on chain {first}: SEQ_STATUS "
-          f"{following:08x} (busy {int(bool(following & H.SBD_SEQ_STATUS_BUSY))}, chain "
-          f"{chain_of(following)}, step {following & H.SBD_SEQ_STATUS_STEP_MASK})")
+    check("continuous/single_on_new_chain", following & H.SBD_SEQ_STATUS_BUSY
+          and chain_of(following) == SWITCH_TO
+          and following & H.SBD_SEQ_STATUS_STEP_MASK != H.SBD_STEP_IDLE,
+          f"SEQ_STATUS {following:08x} {SWITCH_LOOK} cycles after the iteration on chain "
+          f"{first}")
+    regs = groups["following"]["regs"]
+    bits = regs["irq"] & li.ENGINE
+    check("following/finished", bits & H.SBD_IRQ_ITER_DONE
+          and not bits & (H.SBD_IRQ_SKIPPED | H.SBD_IRQ_PIVOT_FAIL | H.SBD_IRQ_ALIGN_FAIL),
+          li.names(bits))
+    later = regs["later"]
+    check("following/stays_idle", later & (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STEP_MASK)
+          == 0, f"SEQ_STATUS {later:08x} {SWITCH_IDLE_LOOK} cycles after the single iteration")
 
 
 # COMMIT_BEAT written while the engine commits on the chain
@@ -816,6 +948,12 @@ def engine_beat_script():
     script.write(chain_reg(chain, "COMMIT_BEAT"), NEW_BEAT)
     script.read(chain_reg(chain, "COMMIT_BEAT"), MAX32, NEW_BEAT)
     script.read(status, label=("commit", "pending"))
+
+    # Both vectors read while the swap is pending, and MU changed after solve
+    script.write(H.SBD_REG_MU, 0)
+    for memory in (H.SBD_MEM_COEF, H.SBD_MEM_PREV):
+        lc.read_memory(script, chain, memory, 2 * lc.am.COLUMNS, "commit")
+    script.read(status, label=("commit", "after_reads"))
     script.wait(status, H.SBD_ACT_STATUS_BANK, 0, SWAP_WAIT, label=("commit", "swapped"))
     script.read(H.SBD_REG_IRQ_STATUS, H.SBD_IRQ_LATE_COMMIT(chain), 0)
     script.wait(H.SBD_REG_IRQ_STATUS, li.ENGINE, 0, lc.ITER_TIMEOUT, not_equal=True,
@@ -824,6 +962,9 @@ def engine_beat_script():
                 label=("commit", "idle"))
     script.read(H.SBD_REG_IRQ_STATUS, label=("commit", "irq"))
     script.read(chain_reg(chain, "COMMIT_BEAT"), MAX32, NEW_BEAT)
+    script.write(H.SBD_REG_MU, H.SBD_RST_MU)
+    for memory in (H.SBD_MEM_COEF, H.SBD_MEM_PREV, H.SBD_MEM_PENDING):
+        lc.read_memory(script, chain, memory, 2 * lc.am.COLUMNS, "end")
     return script
 
 
@@ -839,15 +980,28 @@ def check_engine_beat(groups, check, windows):
     check("commit/iteration_done", bits & H.SBD_IRQ_ITER_DONE
           and not bits & H.SBD_IRQ_LATE_COMMIT(BEAT_CHAIN), f"IRQ_STATUS {bits:08x}")
 
+    # In commit, after the swap request, the pending vector is current and the old one previous
+    during, end = group["words"], groups["end"]["words"]
+    old = coefficient_words(BEAT_SEED)
+    check("commit/reads_while_pending", regs["after_reads"] & H.SBD_ACT_STATUS_PENDING,
+          f"ACT_STATUS {regs['after_reads']:x} after the reads")
+    for name, ok in (("mu_after_solve_ignored", end[H.SBD_MEM_PENDING] != old),
+                     ("current_is_pending", during[H.SBD_MEM_COEF] == end[H.SBD_MEM_PENDING]),
+                     ("previous_is_old", during[H.SBD_MEM_PREV] == old)):
+        check(f"commit/{name}", ok)
+    want = old if bits & H.SBD_IRQ_ROLLBACK else end[H.SBD_MEM_PENDING]
+    check("end/current", end[H.SBD_MEM_COEF] == want,
+          "rolled back" if bits & H.SBD_IRQ_ROLLBACK else "kept")
+
 
 CASES = {
-    "edge_stop_idle": (stop_idle_script, lambda script: check_stop_idle),
+    "edge_stop_idle": (stop_idle_script, check_stop_idle),
     "edge_mem_end": (mem_end_script, lambda script: check_mem_end),
     "edge_commit_beat_pending": (commit_beat_script, check_commit_beat),
     "edge_setup_in_reset": (setup_reset_script, lambda script: check_setup_reset),
     "edge_verify_skip": (verify_skip_script, lambda script: check_verify_skip),
     "edge_cmd_pairs": (cmd_pairs_script, check_cmd_pairs),
-    "edge_held_commit": (held_commit_script, lambda script: check_held_commit),
+    "edge_held_commit": (held_commit_script, check_held_commit),
     "edge_init_access": (init_access_script, check_init_access),
     "edge_stop_holdoff": (stop_holdoff_script, lambda script: check_stop_holdoff),
     "edge_mode_switch": (mode_switch_script, lambda script: check_mode_switch),
@@ -862,6 +1016,7 @@ def run_case(binary, name):
 
     def analyse(groups, check, folder):
         script.answers = loop.read_answers(folder, script)
+        script.folder = folder
         checker(groups, check, dict(zip(script.dump_tags, loop.read_dumps(folder))))
 
     return lc.run_script(binary, name, script, analyse)
