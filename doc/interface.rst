@@ -650,6 +650,11 @@ their pulse to the end. The residual check takes the stage 2 enable of the
 cycle in which the sample's beat is at the actuator input, so an enable write
 at ``C`` applies to beats with ``c`` at ``C - 136`` or later.
 
+A block takes the window at the same point as the enable bit, so a window
+write at ``C`` governs the same blocks as an enable write at ``C`` would. A
+window change accepted two cycles after both stages are disabled therefore
+never reaches a block that is already in the search.
+
 Pulse RAM
 ~~~~~~~~~
 

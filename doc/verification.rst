@@ -148,7 +148,7 @@ Top-level cases
    * - ``dir_window_in_search``
      - the same change with a peak in the last enabled block that windows 1
        and 4 qualify differently, expected with the window the block was
-       enabled with (see below)
+       enabled with
    * - ``dir_alpha_extremes``
      - full-scale corners at threshold 0 and gain 0xFFFF, so that ``alpha``
        reaches its largest parts, and six generators of a pulse at
@@ -181,24 +181,30 @@ together with ``dir_act_edges``, ``dir_bypass_switch``, ``dir_bank_swap``,
 the data taps delayed and the index taps taken at the input,
 ``dir_taps_in_flight`` failed, so the case covers both uses of the taps.
 
-The interface specification accepts a window change two cycles after both
-stages are disabled, while the last enabled block of each stage is still in
-the search, and it does not say which window that block uses. The reference
-model gives it the window it was enabled with, as for the enable bit. The
-design uses the new window, so ``dir_window_in_search`` fails and is listed as
-a known failure until the specification settles the rule. When the case is
-replayed against the model with the window taken four or more cycles after
-the block enters the search, the design matches it in every cycle.
-``dir_window_after_disable`` keeps the last enabled blocks to peaks that both
-windows treat alike, and it passes. With a copy of the model that reads the
-samples of disabled blocks as zero, the checks of ``dir_qualify_edges`` and
-``dir_window_in_search`` against the design description fail, so both cases
-catch a search that loses the neighbours of an enabled block. The five new
+A window change is accepted two cycles after both stages are disabled, while
+the last enabled block of each stage is still in the search. The interface
+specification (Access rules and timing, CFR settings) gives that block the
+window it was enabled with, as for the enable bit, and so does the reference
+model. ``dir_window_in_search`` failed while the search read the window
+several cycles after the block's entry, and passes now that the window is
+carried with the block. ``dir_window_after_disable`` keeps the last enabled
+blocks to peaks that both windows treat alike, so it passed either way.
+With a copy of the model that reads the samples of disabled blocks as zero,
+the checks of ``dir_qualify_edges`` and ``dir_window_in_search`` against the
+design description fail, so both cases catch a search that loses the
+neighbours of an enabled block. The five new
 cases were run with ``run.py --only`` together with ``model_checks``,
 ``dir_windows``, ``dir_enable_toggle``, ``dir_enable_edges``,
 ``dir_settings_after_disable``, ``dir_drops``, ``dir_isolated_peak``,
 ``dir_pulse_alloc_write``, ``cfr_overload_lanes`` and ``soak_traffic_2719``,
 which all pass with the changed model. The other cases were not rerun.
+
+After the search was changed to carry the window, ``dir_window_in_search``
+was rerun with ``run.py --only`` together with ``dir_window_after_disable``,
+``dir_windows``, ``dir_qualify_edges``, ``dir_enable_edges``,
+``dir_enable_toggle``, ``dir_settings_after_disable``, ``dir_isolated_peak``,
+``cfr_overload_lanes``, ``dir_drops`` and ``model_checks``, and all of them
+pass.
 
 These cases and the ``m_obs_sel`` check of ``tb_top`` were run with
 ``run.py --only``, together with ``dir_reset_traffic``, ``dir_apb_in_reset``,

@@ -39,14 +39,12 @@ module sbd_cfr_peak #(
   localparam integer CMP_BEATS = 4;
   localparam integer SPAN_BEATS = 3;
   localparam integer EN_BLOCKS = 3;
+  localparam integer WIN_W = 2;
 
   // The pick selects from input beats 7 and 6 cycles old
   localparam integer DATA_DELAY = 7;
 
   genvar l, k, r;
-
-  // Window W as a mask over distances 1..WIN_MAX
-  wire [WIN_MAX-1:0] win_mask = {&win, win[1], |win, 1'b1};
 
   reg [2*LANES*POW_W-1:0] square_reg;
   reg [LANES*POW_W-1:0] pow_reg;
@@ -57,6 +55,7 @@ module sbd_cfr_peak #(
   reg [CMP_BEATS*LANES-1:0] over_reg;
   reg [SPAN_BEATS-1:0] span_reg;
   reg [EN_BLOCKS-1:0] en_reg;
+  reg [EN_BLOCKS*WIN_W-1:0] win_reg;
   reg [DATA_DELAY*BEAT_W-1:0] data_reg;
   reg best_valid_reg;
   reg [BLOCK_SAMPLES-1:0] best_reg;
@@ -135,6 +134,11 @@ module sbd_cfr_peak #(
   wire [BLOCK_SAMPLES-1:0] best_next;
   wire [COUNT_W-1:0] qual_count;
 
+  // The window moves with the block like its enable bit, so a window write
+  // after the disable never reaches a block already in the search.
+  wire [WIN_W-1:0] block_win = win_reg[(EN_BLOCKS-1)*WIN_W+:WIN_W];
+  wire [WIN_MAX-1:0] win_mask = {&block_win, block_win[1], |block_win, 1'b1};
+
   generate
     for (r = 0; r < BLOCK_SAMPLES; r = r + 1) begin : g_qual
       wire [WIN_MAX-1:0] above_before;
@@ -177,9 +181,11 @@ module sbd_cfr_peak #(
   always @(posedge clk) begin
     if (!rst_n) begin
       en_reg <= {EN_BLOCKS{1'b0}};
+      win_reg <= {EN_BLOCKS * WIN_W{1'b0}};
       best_valid_reg <= 1'b0;
     end else if (block_first) begin
       en_reg <= {en_reg[EN_BLOCKS-2:0], enable};
+      win_reg <= {win_reg[(EN_BLOCKS-1)*WIN_W-1:0], win};
       best_valid_reg <= en_reg[EN_BLOCKS-1] & (|qual);
     end
   end

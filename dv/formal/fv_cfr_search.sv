@@ -330,6 +330,7 @@ module fv_cfr_search #(
       wire [4*LANES-1:0] over = dut.g_stage[s].u_peak.over_reg;
       wire [2:0] span = dut.g_stage[s].u_peak.span_reg;
       wire [2:0] en = dut.g_stage[s].u_peak.en_reg;
+      wire [5:0] block_win = dut.g_stage[s].u_peak.win_reg;
       wire best_valid = dut.g_stage[s].u_peak.best_valid_reg;
       wire [BLOCK_SAMPLES-1:0] best = dut.g_stage[s].u_peak.best_reg;
       wire [1:0] best_count = dut.g_stage[s].u_peak.best_count_reg;
@@ -383,6 +384,7 @@ module fv_cfr_search #(
       for (genvar k = 0; k < 3; k++) begin : g_en
         always_comb begin
           if (!first) h_en : assert (en[k] == (due_enable[2*k] || due_enable[2*k+1]));
+          if (!first && en[k]) h_win : assert (block_win[2*k+:2] == win);
         end
       end
 

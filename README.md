@@ -185,7 +185,6 @@ clock root, and have not been run again since.
 | Outputs gated by the reset input | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
 | Feedback transient during a verify | A gain step of the observation path inside the verify capture before the commit raises `E_old`, so tables the model finds 3.6 times worse can pass the verify and reach the output (`loop_guard_feedback_step`, a known failure). The verify assumes the feedback gain is steady across both captures, and the adaptation description has no rule that detects a step. |
 | Engine held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the engine in its commit step until the point passes (about 6.5 s), and a stop takes effect only at the end of that step. |
-| CFR window change after a disable | The interface specification allows a window change two cycles after both stages are disabled and gives the 40-cycle settling rule for thresholds and gains only. The reference model gives the last enabled block of each stage the window it was enabled with, and the design searches that block with the new window, so `dir_window_in_search` is a known failure until the specification states the rule. `dir_window_after_disable` checks the change where both windows give the same result, and passes. |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 776 beats. |
 | Solver readback paths | The solver's vector and solution read ports are combinational (a 24-way select, a shift and a rounding add), and they are the solver's worst path before placement (+226 ps with the port budgets). After a pivot failure `x0` reads zero, but the `dc` items hold partial data. |
 | Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. |
