@@ -204,7 +204,8 @@ was rerun with ``run.py --only`` together with ``dir_window_after_disable``,
 ``dir_windows``, ``dir_qualify_edges``, ``dir_enable_edges``,
 ``dir_enable_toggle``, ``dir_settings_after_disable``, ``dir_isolated_peak``,
 ``cfr_overload_lanes``, ``dir_drops`` and ``model_checks``, and all of them
-pass.
+pass. The search proof needed one more helper invariant for the carried
+window, and all five proofs of ``make formal`` pass with it.
 
 These cases and the ``m_obs_sel`` check of ``tb_top`` were run with
 ``run.py --only``, together with ``dir_reset_traffic``, ``dir_apb_in_reset``,
