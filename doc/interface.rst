@@ -683,16 +683,19 @@ The active bank is named by ``ACT_STATUS[0]``, which is 0 after reset. The
 RAM contents are not reset, so both banks are marked not loaded after reset.
 
 The adaptation engine writes the shadow bank in generate and marks it loaded
-in the same way. An iteration that ends after generate has begun, without
-keeping its new tables, marks the shadow bank not loaded, because the bank
-then holds tables that were rejected or never judged. This covers a
-rollback, where the swap back leaves the rejected tables in the shadow bank,
-and a stop, a discarded verify capture or a failed verify alignment before
-the commit. The flag changes before the iteration releases the chain, so no
-software commit can take the bank in between. An iteration that keeps its
-tables leaves the previous tables in the shadow bank, still marked loaded.
-For example, after a rollback on a chain that was running with bank 1 active
-and both banks loaded, ``ACT_STATUS`` reads 0x9.
+in the same way. An iteration that ends after generate has begun to write the
+shadow bank, without keeping its new tables, marks the shadow bank not
+loaded, because the bank then holds tables that were rejected or never
+judged. This covers a rollback, where the swap back leaves the rejected
+tables in the shadow bank, and a stop, a discarded verify capture or a failed
+verify alignment before the commit. The flag changes before the iteration
+releases the chain, so no software commit can take the bank in between. A
+stop while generate still waits for a software commit to pass leaves the flag
+as it was, because the bank then holds the tables that the pending commit was
+accepted for. An iteration that keeps its tables leaves the previous tables
+in the shadow bank, still marked loaded. For example, after a rollback on a
+chain that was running with bank 1 active and both banks loaded,
+``ACT_STATUS`` reads 0x9.
 
 Actuator control
 ~~~~~~~~~~~~~~~~

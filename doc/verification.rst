@@ -27,7 +27,7 @@ Checkers
    * - ``sbd_cfr_search_checker``
      - one allocation per stage and block, never a busy generator, busy window, enable per block, busy counters and start-up count
    * - ``sbd_sequencer_step_checker``
-     - every state is left in the cycle after its unit answers or its commit flag clears, and timed states keep to their timer
+     - every state is left in the cycle after its unit answers or its commit flag clears, a stop ends the wait before generate in the next cycle, and timed states keep to their timer
    * - ``sbd_sequencer_checker``
      - step order, one owned chain, engine commits only for the owned chain in commit, decide or initialise, engine table writes only to the owned chain and not while its swap is pending, verify after only once the swap has passed
    * - ``sbd_ownership_checker``
@@ -285,7 +285,7 @@ check them at full size.
      - lowest free generator, never a busy generator, block phase and busy windows of both stages, without the checks that need the datapath and without helpers
    * - ``sequencer``
      - k-induction, depth 28
-     - an iteration ends within 266 cycles of select and an initialise within 22, when the units answer within 4 cycles, the commit flags clear within 4, ``SETTLE`` and the hold-off are at most 3 and ``RETRY`` allows at most 2 tries
+     - an iteration ends within 266 cycles of select and an initialise within 22, when the units answer within 4 cycles, the commit flags clear within 4, ``SETTLE`` and the hold-off are at most 3 and ``RETRY`` allows at most 2 tries. A stop pending in the wait before generate leads to finish in the next cycle
    * - ``ownership``
      - k-induction, depth 6
      - software and engine never write the tables of one chain in the same step, commits are held out of captures, and writes to engine-owned resources answer ``pslverr`` and change nothing
@@ -670,6 +670,15 @@ otherwise. The whole set takes about five minutes of simulation.
      - a software commit 100,000 beats ahead holds the capture back, and a
        stop then leaves the engine idle only after the point, with no
        discard and no event
+   * - ``guard_commit_stop``
+     - a software commit written in solve, with its point 400,000 beats
+       after the start, holds generate back. A stop written there at ``C``
+       reads in ``SEQ_STATUS`` as pending in generate at ``C + 1`` and no
+       longer busy at ``C + 3``, with no event and no discard. The current
+       coefficients stay, ``ACT_STATUS`` still shows the commit pending with
+       both banks loaded, and the bank changes exactly at the point without
+       ``LATE_COMMIT``. The DAC output then matches the tables of the old
+       coefficients and not those of the discarded pending ones
    * - ``guard_init_pending``
      - an initialise written while a software commit is pending ends after
        its point with both banks holding the tables of the current

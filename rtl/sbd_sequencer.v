@@ -5,7 +5,8 @@
 // select to the end of decide and walks capture, align, correlate, solve,
 // generate, verify, commit, verify and decide, starting each unit with a
 // pulse in the first cycle of its state. A stop request or a failed step is
-// acted on only where one step hands over to the next, and once the swap has
+// acted on only where one step hands over to the next, except that a stop
+// also ends the wait of generate for a software commit. Once the swap has
 // been requested every way out of the iteration passes the rollback states.
 // An iteration that leaves its own uncommitted or rejected tables in the
 // shadow bank marks that bank not loaded on its way out.
@@ -379,6 +380,13 @@ module sbd_sequencer (
             state_reg, phase_reg
         ) != `SBD_STEP_INIT) begin
       state_next = committed_reg ? ST_ROLL_WAIT : ST_FINISH;
+    end
+
+    // A software commit can hold generate back for up to 2^31 - 1 beats, so
+    // a stop leaves at once. Nothing has been written to the shadow bank yet,
+    // and the commit still takes the bank it was requested for.
+    if (stop_reg && state_reg == ST_GEN_WAIT) begin
+      state_next = ST_FINISH;
     end
   end
 

@@ -139,6 +139,7 @@ module sbd_sequencer_step_checker (
     input logic [                     1:0] phase,
     input logic                            entered,
     input logic                            committed,
+    input logic                            stop,
     input logic [    `SBD_CHAIN_SEL_W-1:0] chain,
     input logic [                    15:0] settle,
     input logic [`SBD_RETRY_HOLDOFF_W-1:0] holdoff,
@@ -253,6 +254,11 @@ module sbd_sequencer_step_checker (
       state == ST_CAP_QUIET |-> calm <= 8'(QUIET))
   else $error("quiet wait held past %0d calm cycles", QUIET);
 
+  a_stop_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_GEN_WAIT && stop |=> state == ST_FINISH)
+  else $error("stop kept waiting for a commit before generate");
+
   a_uncommitted :
   assert property (@(posedge clk) disable iff (!rst_n) !(committed && (state == ST_SELECT ||
       (state >= ST_CAP_QUIET && state <= ST_ALIGN && phase != 2'd2) ||
@@ -270,6 +276,7 @@ bind sbd_sequencer sbd_sequencer_step_checker u_step_checker (
     .phase       (phase_reg),
     .entered     (entered_reg),
     .committed   (committed_reg),
+    .stop        (stop_reg),
     .chain       (chain_reg),
     .settle      (settle),
     .holdoff     (holdoff),

@@ -1152,5 +1152,125 @@ def run_case(binary, name):
     return lc.run_script(binary, name, script, analyse, *stimulus, plusargs=plusargs)
 
 
+# Stop while generate waits for a software commit far ahead
+
+STOP_CHAIN = 2
+STOP_SEED = 95
+STOP_LANE = 1
+# Generate begins about 192,100 beats after the start, so the point lies
+# about 208,000 beats past the stop
+STOP_POINT = 400_000
+# SEQ_STATUS is no longer busy from cycle C + 3 after a stop written at C
+STOP_BOUND = 3
+STOP_READS = 4
+
+
+def commit_stop_script():
+    chain = STOP_CHAIN
+    script = loop.Script()
+    lr.configure(script)
+    lr.prepare_chain(script, chain, lc.coefficients(lc.RESET_TAPS, STOP_SEED))
+    start = arm_single_aligned(script, chain)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    point = start + STOP_POINT
+    script.points = {"point": point}
+
+    tag = "run"
+    wait_step(script, tag, H.SBD_STEP_SOLVE, "at_solve")
+    script.write(chain_reg(chain, "COMMIT_BEAT"), point)
+    script.write(chain_reg(chain, "COMMIT"), STOP_LANE)
+    script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, "act_commit"))
+    wait_step(script, tag, H.SBD_STEP_GENERATE, "at_generate")
+    script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "gen_beat"))
+    script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, "act_generate"))
+
+    # Reads back to back, so the setup phase of read k lies in cycle C + 2k + 1
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    for index in range(STOP_READS):
+        script.read(H.SBD_REG_SEQ_STATUS, label=(tag, f"stop{index}"))
+    for name, addr in (("irq", H.SBD_REG_IRQ_STATUS),
+                       ("act_status", chain_reg(chain, "ACT_STATUS")),
+                       ("beat", H.SBD_REG_BEAT_COUNT)):
+        script.read(addr, label=(tag, name))
+    for name, addr in li.DISCARDS.items():
+        script.read(addr, label=(tag, name))
+    lc.read_memory(script, chain, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
+    lc.read_memory(script, chain, lc.MEM_PENDING, 2 * am.COLUMNS, tag)
+
+    # Setup phases in cycles P, P + 2 and P + 4 around the point P
+    tag = "swap"
+    offset = lc.align_to_beat(script, point - 64, (tag, "aligned"), 2 * STOP_POINT)
+    script.at(point + 1 - offset)
+    for name in ("at_point", "after_bank", "after_pending"):
+        script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, name))
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "status"))
+    lcon.settle_and_dump(script, "final", chain)
+    return script
+
+
+def check_commit_stop(script):
+    def analyse(groups, check, windows):
+        regs = groups["run"]["regs"]
+        point = script.points["point"]
+        check("run/commit_taken", regs["act_commit"] & ACT_PENDING,
+              f"ACT_STATUS {regs['act_commit']:x} after the COMMIT write")
+        gen = regs["gen_beat"]
+        check("run/pending_at_generate", regs["act_generate"] & ACT_PENDING and gen < point,
+              f"ACT_STATUS {regs['act_generate']:x} at beat {gen}, point {point}")
+
+        # The stop lands in the wait and busy clears by C + STOP_BOUND
+        reads = [regs[f"stop{index}"] for index in range(STOP_READS)]
+        first = reads[0]
+        check("run/stop_in_generate", first & H.SBD_SEQ_STATUS_STOP
+              and first & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP)
+              == H.SBD_SEQ_STATUS_BUSY | H.SBD_STEP_GENERATE, f"SEQ_STATUS {first:08x}")
+        setups = [2 * index + 1 for index in range(STOP_READS)]
+        shown = "SEQ_STATUS " + ", ".join(f"C + {setup}: {value:08x}"
+                                          for setup, value in zip(setups, reads))
+        idle = [setup for setup, value in zip(setups, reads)
+                if not value & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP)]
+        busy = [setup for setup, value in zip(setups, reads) if setup not in idle]
+        check("run/idle_within_bound", idle and max(busy, default=0) < min(idle) <= STOP_BOUND,
+              shown)
+        check("run/stop_cleared", not reads[-1] & H.SBD_SEQ_STATUS_STOP, shown)
+
+        # A stop before the commit: no event, the tables in use and the software commit kept
+        bits = regs["irq"] & li.ENGINE
+        check("run/no_event", bits == 0, li.names(bits))
+        li.check_discards(check, "run", regs, {})
+        act = regs["act_status"]
+        check("run/commit_still_pending",
+              act & (ACT_PENDING | ACT_LOADED) == ACT_PENDING | ACT_LOADED and regs["beat"] < point,
+              f"ACT_STATUS {act:x} at beat {regs['beat']}")
+        old = lc.coefficients(lc.RESET_TAPS, STOP_SEED)
+        words = groups["run"]["words"]
+        current = lc.coefficient_values(words[lc.MEM_CURRENT])
+        pending = lc.coefficient_values(words[lc.MEM_PENDING])
+        check("run/current_kept", np.array_equal(current, old), lc.first_difference(current, old))
+
+        # The software commit swaps exactly at its own point
+        swap = groups["swap"]["regs"]
+        bank = act & H.SBD_ACT_STATUS_BANK
+        want = {"at_point": ACT_PENDING | ACT_LOADED | bank,
+                "after_bank": ACT_PENDING | ACT_LOADED | (bank ^ 1),
+                "after_pending": ACT_LOADED | (bank ^ 1)}
+        for name, value in want.items():
+            check(f"swap/{name}", swap[name] & 0xF == value,
+                  f"ACT_STATUS {swap[name]:x}, want {value:x}")
+        late = swap["irq"] & H.SBD_IRQ_LATE_COMMIT(STOP_CHAIN)
+        check("swap/not_late", not late, f"IRQ_STATUS {swap['irq']:08x}")
+        engine = swap["irq"] & li.ENGINE
+        check("swap/no_event", engine == 0, li.names(engine))
+        quiet = (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP | H.SBD_SEQ_STATUS_STOP
+                 | H.SBD_SEQ_STATUS_SKIP_MASK)
+        check("swap/idle", swap["status"] & quiet == 0, f"SEQ_STATUS {swap['status']:08x}")
+        lcon.check_dac(check, "final", windows.get("final"), STOP_CHAIN, old, pending)
+    return analyse
+
+
+CASES["guard_commit_stop"] = (commit_stop_script, check_commit_stop, lc.QUIET_RECEIVER)
+
+
 if __name__ == "__main__":
     sys.exit(lc.main(__doc__, CASES, run_case))

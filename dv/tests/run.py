@@ -293,7 +293,7 @@ SUITES = {
 GUARD_CASES = ("commit_steps", "commit_pending", "commit_lead", "commit_wait", "init_pending",
                "initialise", "zero_gain", "small_gain", "verify_zero_gain", "gain_limit_zero",
                "first_reason", "verify_power_edge", "empty_mask", "bypass_verify",
-               "shadow_dropped", "feedback_step")
+               "shadow_dropped", "feedback_step", "commit_stop")
 SUITES.update({f"loop_guard_{name}": [sys.executable, "dv/tests/loop_guard.py", "--only",
                                       f"guard_{name}"] for name in GUARD_CASES})
 
