@@ -74,6 +74,10 @@ same cycle. In verify mode the ``z`` buffer holds the actuator input ``x`` of
 the same beats instead (the beat that reaches ``m_dac_data`` in that cycle,
 before the actuator), so ``x`` and ``z`` share a time base.
 
+The buffers hold the last capture, whether it was kept or discarded, until
+the next capture writes them. A verify capture writes words 0 to 775 only,
+so the later words still hold the main capture.
+
 Discard rules
 ~~~~~~~~~~~~~
 
@@ -95,6 +99,12 @@ A capture is discarded, and the counter of its first reason incremented, when:
      - the mean ``|z|^2`` is below ``LOW_POWER``, taken as the sum over the
        capture shifted right by 13 for a main capture and by 11 for a
        capture shorter than 1,366 beats (the verify capture)
+
+The first reason is the rule that fires at the earliest captured beat, and
+the clipping rule fires at the beat that takes the count above ``CLIP_MAX``.
+Rules that fire at the same beat are taken in the order of the table, and
+low power counts only when no other rule has fired. For example, observation
+valid low at beat 700 and a TDD gap at beat 701 count in ``DISCARD_OBS``.
 
 A beat passes the actuator in bypass when ``ACT_CTRL`` bypass of the chain
 is set in the cycle that gives the beat its name. After a write at ``C``
@@ -133,7 +143,8 @@ fraction ``q = min(floor(|r0 - r2|·2^15 / |r0 - 2·r1 + r2|), 2^15)`` with the
 sign of ``(r0 - r2)·(r0 - 2·r1 + r2)`` and ``q = 0`` when the denominator is
 zero. The delay is ``D = d* + delta``, split into ``D_int`` (0 to 255) and
 ``mu = D - D_int`` in [0, 1) as a 16-bit fraction. A ``D_int`` outside 0 to
-255 fails the alignment.
+255 fails the delay search, even after a passing peak test (``D_int`` = 256
+when ``d*`` = 256 and ``delta`` is not negative).
 
 Farrow interpolator
 ~~~~~~~~~~~~~~~~~~~

@@ -139,6 +139,14 @@ Observation stream
 
 ``s_axis_obs_tready`` follows the timing of ``s_axis_tx_tready``. The feedback
 data is not used by the transmit datapath. ``m_obs_sel`` is zero after reset.
+It takes the chain of an iteration in the second cycle of the select step and
+keeps it until the next select step, so while the engine is idle or
+initialises it still names the chain of the last iteration.
+
+Every select step waits ``SETTLE`` cycles, also when ``m_obs_sel`` already
+names the chain. When no commit of the chain is pending, the first beat of
+the main capture is the one on ``m_dac_data`` in cycle ``M + SETTLE + 20``,
+where ``M`` is the cycle in which ``m_obs_sel`` takes the chain.
 
 APB
 ---
@@ -469,6 +477,10 @@ first, with sign-extended 18-bit coefficient parts. An accumulator item is the
 ``E`` in bits ``[61:56]``, for the value ``mantissa·2^-E``. Items 0 to 23
 are ``dc`` and items 24 to 47 are ``x0``. The pending coefficients stay
 readable after a stop has discarded them, until the next solve.
+A ``y`` item holds its 84 bits in bits ``[83:0]``, and bits 84 to 95 read as
+zero. After reset the current and previous coefficients of every chain are
+the identity postdistorter: item 0 reads 1.0 (I part 16384) and every other
+part is zero.
 
 The engine replaces the current and previous coefficients of a chain as
 whole vectors, one cycle after it requests the swap of commit (the pending
@@ -535,6 +547,15 @@ one closing cycle that reads step 0 with busy still set. In continuous
 mode this closing cycle still belongs to the chain that has just finished,
 and the next chain is owned from the first cycle of its select step. The
 stop pending bit clears one cycle after busy.
+``ITER_CYCLES`` counts the cycles from the first cycle of select to the
+last cycle of decide, both included, so the closing cycle is not counted.
+
+``SEQ_STATUS[19:16]`` is updated when a round ends. In continuous mode a
+round ends with the iteration after which the sequencer goes idle or moves
+to a chain with a number that is not higher. In single mode every iteration
+is a round of its own, so the field shows the chain of the last iteration
+only if that iteration was skipped, and an iteration that was not skipped
+clears it.
 
 Engine access rules
 ~~~~~~~~~~~~~~~~~~~
@@ -561,14 +582,18 @@ owns its chain in the same way.
 Only accepted ``MEM_DATA`` accesses step the address. A stop request is
 ignored during initialise. A stop written while the engine is idle is
 accepted and has no effect: the stop pending bit stays clear, no status or
-interrupt bit changes, and the next start runs a normal iteration. A
+interrupt bit changes, and the next start runs a normal iteration. A start
+with mode 0, or in continuous mode with an empty chain mask, is accepted and
+ignored in the same way, so the engine stays idle. A
 software commit for the chain under capture is held, with its point and
 lane, until the capture try has ended, and counts as pending meanwhile. It
 is then taken as a ``COMMIT`` written in the first cycle after the try (the
 first cycle of align, or of the hold-off before the next try), so if its
 point has passed by then, it is a late commit. A capture starts
-only when the chain has had no commit pending for 16 cycles. A ``RETRY``
-count of zero gives one try.
+only when the chain has had no commit pending at the actuator for 16 cycles.
+A commit written in these 16 cycles is held as above and does not delay the
+capture, because it reaches the actuator only after the capture try has
+ended. A ``RETRY`` count of zero gives one try.
 
 An iteration that ends early, by a skipped main capture, a failed
 alignment of the main capture or a pivot failure, raises its status bit but

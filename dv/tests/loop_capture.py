@@ -16,8 +16,11 @@ MAX32 = 0xFFFFFFFF
 
 CAPTURE_BEATS = lc.CAPTURE_BEATS
 SETTLE = 100
-# Iterations alternate between two chains, so m_obs_sel changes before every capture
-ITERATION_CHAINS = (2, 1, 2, 1)
+# m_obs_sel changes before every capture but the third, which finds its chain selected
+ITERATION_CHAINS = (2, 1, 1, 2)
+# m_obs_sel takes the chain in the second select cycle, and the window opens SETTLE + 20 later
+SELECT_AFTER_START = 2
+WINDOW_AFTER_SELECT = SETTLE + 20
 # Events of iteration i fall in cycle FIRST_EVENT + i * SPACING. The spacing is
 # longer than one iteration and puts the four windows far apart within the
 # stimulus period, so no window meets the event of another.
@@ -188,8 +191,12 @@ def locate(window, chain, z_first):
     return [window["start"] + row for row in hits]
 
 
-def check_buffers(check, tag, group, window, obs, chain, first_cycle):
-    """Both ends of the z and y buffers against m_dac_data and s_axis_obs_tdata of the same cycles."""
+def check_buffers(check, tag, group, window, obs, chain, first_cycle, discarded=False):
+    """Both ends of the z and y buffers against m_dac_data and s_axis_obs_tdata of the same cycles.
+
+    A discarded capture stays in the buffers, so its beats are compared too,
+    except those with m_dac_valid or s_axis_obs_tvalid low.
+    """
     _, dac, _ = window["chains"][chain]
     valid_dac = window["chains"][chain][0]
     dac = dac[..., 0] + 1j * dac[..., 1]
@@ -201,14 +208,27 @@ def check_buffers(check, tag, group, window, obs, chain, first_cycle):
             continue
         z = buffer_beats(group, lc.MEM_Z, first)
         y = buffer_beats(group, lc.MEM_Y, first)
-        check(f"{tag}/z_is_dac_{first}", np.array_equal(z, dac[rows]) and valid_dac[rows].all(),
-              f"beats {first} to {first + EDGE_BEATS - 1} from DAC cycle {cycles[0]}")
         seen = [obs.get(int(cycle)) for cycle in cycles]
-        same = all(beat is not None and beat[0] == 1 and np.array_equal(beat[1], y[k])
-                   for k, beat in enumerate(seen))
+        if discarded:
+            keep = [k for k, beat in enumerate(seen)
+                    if valid_dac[rows[k]] and beat is not None and beat[0] == 1]
+        else:
+            keep = list(range(EDGE_BEATS))
+        check(f"{tag}/z_is_dac_{first}", len(keep) >= EDGE_BEATS - 1
+              and np.array_equal(z[keep], dac[rows[keep]]) and valid_dac[rows[keep]].all(),
+              f"beats {first} to {first + EDGE_BEATS - 1} from DAC cycle {cycles[0]}, "
+              f"{len(keep)} compared")
+        same = all(seen[k] is not None and seen[k][0] == 1 and np.array_equal(seen[k][1], y[k])
+                   for k in keep)
         check(f"{tag}/y_is_obs_{first}", same,
               f"y beats {first} to {first + EDGE_BEATS - 1} against s_axis_obs in cycles "
               f"{cycles[0]} to {cycles[-1]}")
+
+        # Bits 84 to 95 of every y item read as zero
+        words = group["words"].get((lc.MEM_Y, first), [])
+        high = [word for word in words[2::3] if int(word) >> 20]
+        check(f"{tag}/y_top_bits_{first}", len(words) == 3 * EDGE_BEATS and not high,
+              f"{len(words)} words, top bits set in {[hex(int(word)) for word in high]}")
 
 
 def check_select(check, tag, changes, chain, first_cycle, first_start):
@@ -223,6 +243,21 @@ def check_select(check, tag, changes, chain, first_cycle, first_start):
           and first_cycle - last >= SETTLE,
           f"m_obs_sel {select_at(changes, first_cycle)} from cycle {last}, "
           f"window from {first_cycle}, SETTLE {SETTLE}")
+
+
+def check_select_changes(check, changes, starts, firsts):
+    """m_obs_sel changes only in select and keeps its chain while idle, and every window
+    opens SETTLE + 20 cycles after the select cycle, whether the chain changed or not."""
+    want = [(0, 0)]
+    for start, chain in zip(starts, ITERATION_CHAINS):
+        if chain != want[-1][1]:
+            want.append((start + SELECT_AFTER_START, chain))
+    check("select/changes", list(changes) == want, f"got {changes}, want {want}")
+    for index, (start, first) in enumerate(zip(starts, firsts)):
+        select = start + SELECT_AFTER_START
+        check(f"it{index}/settle", first - select == WINDOW_AFTER_SELECT,
+              f"window {first - select} cycles after the select cycle {select}, "
+              f"want {WINDOW_AFTER_SELECT}, chain {ITERATION_CHAINS[index]}")
 
 
 def check_delay(check, tag, regs):
@@ -270,6 +305,9 @@ def calibrate(binary, run):
             print(f"  {tag}: chain {chain}, window from DAC cycle {hits[0]}, "
                   f"{firsts[-1]} cycles after the start")
         found["firsts"] = firsts
+        starts = [CALIBRATION_START + index * SPACING for index in range(len(ITERATION_CHAINS))]
+        check_select_changes(check, changes, starts, [start + first
+                                                     for start, first in zip(starts, firsts)])
 
     failed = lc.run_script(binary, f"capture_edge_calibrate_{run}", script, analyse)
     _calibration["result"] = found.get("firsts"), failed
@@ -296,12 +334,18 @@ def check_run(script, run, first_cycles):
                   f"buffer found from {hits}")
             li.check_discards(check, tag, regs, want)
             bits = regs["irq"] & li.ENGINE
+            field = (regs["status"] & H.SBD_SEQ_STATUS_SKIP_MASK) >> H.SBD_SEQ_STATUS_SKIP_SHIFT
             if want:
                 check(f"{tag}/skipped", bits == H.SBD_IRQ_SKIPPED,
                       f"got {li.names(bits)}, want SKIPPED")
-                field = (regs["status"] & H.SBD_SEQ_STATUS_SKIP_MASK) >> H.SBD_SEQ_STATUS_SKIP_SHIFT
-                check(f"{tag}/skip_bit", field >> chain & 1, f"SEQ_STATUS[19:16] {field:x}")
+                # Each single iteration is a round, so only its own chain shows
+                check(f"{tag}/skip_bit", field == 1 << chain, f"SEQ_STATUS[19:16] {field:x}")
+                if window:
+                    check_buffers(check, tag, group, window, obs, chain, first, discarded=True)
+                else:
+                    check(f"{tag}/dumped", False, "no dump of the window")
             else:
+                check(f"{tag}/skip_cleared", field == 0, f"SEQ_STATUS[19:16] {field:x}")
                 check(f"{tag}/kept", bits == 0 and regs["judged"] & H.SBD_SEQ_STATUS_STEP_MASK
                       == H.SBD_STEP_ALIGN, f"{li.names(bits)}, SEQ_STATUS {regs['judged']:08x} "
                       f"{JUDGE_AFTER} cycles after the window")
@@ -313,6 +357,8 @@ def check_run(script, run, first_cycles):
                                                   | H.SBD_SEQ_STATUS_STEP_MASK) == 0,
                   f"SEQ_STATUS {regs['status']:08x}")
             check_select(check, tag, changes, chain, first, script.go[0])
+        check_select_changes(check, changes, script.go,
+                             [go + first for go, first in zip(script.go, first_cycles)])
     return analyse
 
 
