@@ -20,6 +20,9 @@ SAMPLES = 3 * BEATS
 ALIGN_BUDGET = 15000
 TOL = 2.0 ** -12
 RATIO = 24
+# Alignment run ahead of an expected failure, to show what the failure keeps
+PASSING_SEED = 7
+PASSING_DELAY = 100.4
 
 RTL = ["sbd_ram_sp.v", "sbd_divider.v", "sbd_stream.v", "sbd_farrow.v", "sbd_reader.v",
        "sbd_xcorr.v", "sbd_align.v", "sbd_capture_rules.v", "sbd_capture_ctrl.v", "sbd_capture.v"]
@@ -298,7 +301,7 @@ def discard_case(name, rng, beats, clip_max, low_power, tx_off=(), obs_off=(), c
     mem = {(int(f[1]), int(f[2])): int(f[3], 16) for f in out if f[0] == "mem"}
     bad = sum(mem.get((0, w)) != zw[w] or mem.get((1, w)) != yw[w] for w in range(beats))
     check(f"{name}/buffers", bad == 0, f"{bad} words")
-    return exp
+    return got
 
 
 def fail_case(name, rng):
@@ -339,25 +342,49 @@ def gain_floor_case(name, rng, gain):
           f"G {res['g']} d {res['d']} W {res['w']} S {res['s']}")
 
 
-def delay_edge_case(name, rng, delay, model_fails):
-    """A delay near either end of the search, judged by the model on the same samples."""
+def delay_edge_case(name, rng, delay, model_fails, peak_passes=None):
+    """A delay near either end of the search, judged by the model on the same samples.
+
+    An expected failure follows a passing alignment in the same run, whose
+    delay and Farrow taps must still read back after the failed search.
+    """
     zi, zq, yi, yq = make_pair(rng, delay, 0.8 - 0.3j, (15, -20), 2.0)
     stim = os.path.join(BUILD, f"{name}.stim")
     write_stim(stim, zi, zq, yi, yq, BEATS)
-    out = simulate(name, [f"cap {BEATS} 8193 0 {stim}", f"align 0 {RATIO}"])
+    commands = [f"cap {BEATS} 8193 0 {stim}", f"align 0 {RATIO}"]
+    if model_fails:
+        # Its own generator, so the draws of the later cases stay as they were
+        before = make_pair(np.random.default_rng(PASSING_SEED), PASSING_DELAY, 0.9, (0, 0), 2.0)
+        passing_stim = os.path.join(BUILD, f"{name}_passing.stim")
+        write_stim(passing_stim, *before, BEATS)
+        commands = [f"cap {BEATS} 8193 0 {passing_stim}", f"align 0 {RATIO}"] + commands
+    out = simulate(name, commands)
     aligns = [parse_align(f) for f in out if f[0] == "align"]
     R = model.xcorr(*model.envelopes(model.cplx(zi, zq), model.cplx(yi, yq)))
     d_star, q, d_int, mu, fail = model.peak_and_fraction(R, RATIO)
     check(f"{name}/model_outcome", fail == model_fails,
           f"peak at lag {d_star}, q {q}, D_int {d_int}, fails {fail} (true delay {delay})")
-    if not aligns:
-        check(f"{name}/align", False, "no result")
+    if peak_passes is not None:
+        peak_fail = 16 * 259 * int(max(R)) < RATIO * int(sum(R)) or d_star in (-1, 257)
+        check(f"{name}/model_peak_test", peak_fail != peak_passes,
+              f"peak at lag {d_star}, D_int {d_int}, peak test fails {peak_fail}")
+    if len(aligns) != len(commands) // 2:
+        check(f"{name}/align", False, f"{len(aligns)} results")
         return
-    res = aligns[0]
+    res = aligns[-1]
     check(f"{name}/fail", res["fail"] == int(fail), f"{res['fail']} vs {fail}")
     if not fail:
         check(f"{name}/delay", (res["d_int"], res["mu"]) == (d_int, mu),
               f"{res['d_int']} {res['mu']} vs {d_int} {mu}")
+    else:
+        # A failed delay search publishes nothing, so the passing one still reads back
+        kept = aligns[0]
+        check(f"{name}/passing_first", kept["fail"] == 0 and kept["d_int"] == int(PASSING_DELAY),
+              f"fail {kept['fail']}, D_int {kept['d_int']}")
+        check(f"{name}/delay_kept", (res["d_int"], res["mu"], res["h"])
+              == (kept["d_int"], kept["mu"], kept["h"]),
+              f"D_int {res['d_int']} mu {res['mu']} h {res['h']}, before {kept['d_int']} "
+              f"{kept['mu']} {kept['h']}")
 
 
 def edge_cases(rng):
@@ -380,7 +407,8 @@ def edge_cases(rng):
     delay_edge_case("delay_below_zero", rng, -0.3, True)
     delay_edge_case("delay_just_above_zero", rng, 0.05, False)
     delay_edge_case("delay255_half", rng, 255.5, False)
-    delay_edge_case("delay256_3", rng, 256.3, True)
+    # The peak test passes at lag 256 and the fraction takes D_int to 256
+    delay_edge_case("delay256_3", rng, 256.3, True, peak_passes=True)
 
 
 def main():
@@ -398,10 +426,16 @@ def main():
     alignment_case("delay100_int", rng, 100.0, 1.0, (0, 0), 1.0)
     alignment_case("delay42_low_gain", rng, 42.8, 0.3 - 0.2j, (5, 5), 2.0)
     discard_case("keep", rng, BEATS, 20, 100)
-    discard_case("tdd", rng, BEATS, 20, 0, tx_off=(1500,), obs_off=(2000,))
-    discard_case("obs", rng, BEATS, 20, 0, obs_off=(700,), tx_off=(701,))
-    discard_case("same_beat", rng, 683, 20, 0, obs_off=(300,), tx_off=(300,))
-    discard_case("clip", rng, BEATS, 3, 0, clip_at=(10, 20, 30, 40, 50), obs_off=(2500,))
+    # The earliest beat gives the reason, and the table order breaks a tie within a beat
+    first_reasons = {
+        "tdd": (discard_case("tdd", rng, BEATS, 20, 0, tx_off=(1500,), obs_off=(2000,)), 0),
+        "obs": (discard_case("obs", rng, BEATS, 20, 0, obs_off=(700,), tx_off=(701,)), 1),
+        "same_beat": (discard_case("same_beat", rng, 683, 20, 0, obs_off=(300,), tx_off=(300,)), 0),
+        "clip": (discard_case("clip", rng, BEATS, 3, 0, clip_at=(10, 20, 30, 40, 50),
+                              obs_off=(2500,)), 2),
+    }
+    for name, (got, reason) in first_reasons.items():
+        check(f"{name}/first_reason", got == (1, reason), f"{got}, want reason {reason}")
     discard_case("clip_limit", rng, BEATS, 5, 0, clip_at=(10, 20, 30, 40, 50))
     discard_case("low_power", rng, BEATS, 20, 1 << 27, noise=1.0)
     discard_case("power_shift_verify", rng, 776, 20, -1, noise=1.0)
