@@ -2,6 +2,7 @@
 """Closed-loop adaptation cases: engine results read back and compared with the adaptation model."""
 import argparse
 import math
+import os
 import sys
 
 import numpy as np
@@ -455,10 +456,17 @@ def check_solution_case(groups, check, folder):
 
 def time_script():
     script = base_script()
+    # irq rises with ITER_DONE, which gives the cycle in which the iteration ended
+    script.write(sm.REG_IRQ_ENABLE, ITER_DONE)
     prepare_chain(script, 0, RESET_TAPS, 0, coefficients(RESET_TAPS, 3))
     run_iteration(script, "time", 0, refine=REFINE_STEPS, stop=False)
     read_results(script, "time", 0, capture=False)
     return script
+
+
+def irq_changes(folder):
+    with open(os.path.join(folder, "irq.txt")) as handle:
+        return [tuple(int(field) for field in line.split()) for line in handle]
 
 
 def check_time_case(groups, check, folder):
@@ -472,6 +480,15 @@ def check_time_case(groups, check, folder):
     # The event is seen within one poll interval, and start and select are a few cycles apart
     seen = group["cycles"]["event"] - (group["cycles"]["start"] + 2)
     check("time/elapsed", seen - 16 - 256 <= cycles <= seen, f"ITER_CYCLES {cycles}, seen {seen}")
+
+    # Select begins the cycle after the start write's access phase, three cycles after the
+    # setup phase of the BEAT_COUNT read, and ITER_DONE is seen from the cycle after the
+    # last busy cycle. Counted are the first select cycle to the last decide cycle.
+    select = group["regs"]["start"] + 4
+    rises = [cycle for cycle, level in irq_changes(folder) if level == 1 and cycle > select]
+    finish = rises[0] - 2 if rises else None
+    check("time/exact", finish is not None and cycles == finish - select + 1,
+          f"ITER_CYCLES {cycles}, select from cycle {select}, last decide cycle {finish}")
 
     data = decode(group["words"])
     if irq & ROLLBACK:

@@ -1011,7 +1011,7 @@ def empty_mask_script():
     script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "later"))
     script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq_later"))
 
-    # A mask written now applies from the next selection
+    # A mask written now starts nothing either
     script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS
                  | 1 << (H.SBD_SEQ_CTRL_MASK_SHIFT + MASK_CHAIN))
     script.at(script.cycle + MASK_SELECT)
@@ -1025,25 +1025,17 @@ def empty_mask_script():
 
 def check_empty_mask(groups, check, windows):
     idle_mode = groups["idle_mode"]["regs"]
-    print(f"  info SEQ_STATUS {idle_mode['later']:08x} after a start in idle mode")
+    busy = H.SBD_SEQ_STATUS_BUSY
+    # A start with nothing to run is ignored, so the engine never leaves idle
+    check("idle_mode/stays_idle", idle_mode["later"] & (busy | STATUS_STEP) == 0,
+          f"SEQ_STATUS {idle_mode['later']:08x} after a start in idle mode")
     check("idle_mode/no_event", idle_mode["irq"] & li.ENGINE == 0, li.names(idle_mode["irq"]))
     group = groups["run"]
     regs = group["regs"]
-    busy = H.SBD_SEQ_STATUS_BUSY
-    print(f"  info SEQ_STATUS {regs['started']:08x} after the start, {regs['later']:08x} "
-          f"{MASK_LOOK} cycles on, {regs['picked']:08x} after the mask write")
     check("run/nothing_raised", regs["irq_later"] & li.ENGINE == 0, li.names(regs["irq_later"]))
-    if regs["later"] & busy:
-        # Still waiting for a chain, so the new mask must give one
-        picked = regs["picked"]
-        chain = (picked & H.SBD_SEQ_STATUS_CHAIN_MASK) >> H.SBD_SEQ_STATUS_CHAIN_SHIFT
-        step = picked & STATUS_STEP
-        check("run/mask_applied", picked & busy and chain == MASK_CHAIN
-              and step in (H.SBD_STEP_SELECT, H.SBD_STEP_CAPTURE),
-              f"SEQ_STATUS {picked:08x}, want chain {MASK_CHAIN} in select or capture")
-    else:
-        check("run/stays_idle", regs["picked"] & (busy | STATUS_STEP) == 0,
-              f"SEQ_STATUS {regs['picked']:08x}")
+    for name in ("started", "later", "picked"):
+        check(f"run/stays_idle_{name}", regs[name] & (busy | STATUS_STEP) == 0,
+              f"SEQ_STATUS {regs[name]:08x}")
     check("run/idle", regs["status"] & (busy | STATUS_STEP | H.SBD_SEQ_STATUS_STOP) == 0,
           f"SEQ_STATUS {regs['status']:08x}")
     check("run/no_event", regs["irq"] & li.ENGINE == 0, li.names(regs["irq"]))
