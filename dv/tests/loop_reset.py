@@ -7,6 +7,7 @@ import numpy as np
 import loop
 import loop_cases as lc
 import loop_irq as li
+import sbd_adapt_model as am
 from cases_header import load_header
 
 sm = loop.sm
@@ -56,6 +57,14 @@ def reset_reads(script, tag, chain):
             script.read(addr, MAX32, 2 * (position + 1), label=(tag, "beat_count"))
         else:
             script.read(addr, MAX32, value)
+
+    # Current and previous coefficients return to the identity postdistorter
+    identity = [1 << 14] + [0] * (2 * am.COLUMNS - 1)
+    for memory in (lc.MEM_CURRENT, lc.MEM_PREVIOUS):
+        script.write(H.SBD_REG_MEM_ADDR, chain << H.SBD_MEM_ADDR_CHAIN_SHIFT
+                     | memory << H.SBD_MEM_ADDR_MEM_SHIFT)
+        for word in identity:
+            script.read(H.SBD_REG_MEM_DATA, MAX32, word)
     script.at(script.cycle + DUMP_LENGTH)
 
 
