@@ -547,6 +547,7 @@ one closing cycle that reads step 0 with busy still set. In continuous
 mode this closing cycle still belongs to the chain that has just finished,
 and the next chain is owned from the first cycle of its select step. The
 stop pending bit clears one cycle after busy.
+
 ``ITER_CYCLES`` counts the cycles from the first cycle of select to the
 last cycle of decide, both included, so the closing cycle is not counted.
 
