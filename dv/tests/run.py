@@ -324,6 +324,11 @@ SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_capture.py", "--o
                for name in ("capture_edge_tdd", "capture_edge_obs", "capture_edge_rail",
                             "capture_align_kept")})
 
+# Each settings case is a suite of its own, so one can be listed as a known failure alone
+SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_settings.py", "--only", name]
+               for name in ("settings_sequencer", "settings_capture", "settings_align",
+                            "settings_solve", "settings_commit")})
+
 
 def run_suite(item):
     name, command = item
