@@ -709,8 +709,9 @@ checks what the specification does fix and prints what it observes.
      - ``control_mask_mode``, ``edge_mode_switch``
    * - Engine settings written during an iteration
      - Engine settings
-     - ``edge_mode_switch`` and ``edge_engine_commit_beat`` (``MU`` only),
-       ``corner_verify_discard`` and ``edge_verify_skip`` (``LOW_POWER``)
+     - ``edge_mode_switch`` and ``edge_engine_commit_beat`` (``MU``),
+       ``corner_verify_discard`` and ``edge_verify_skip`` (``LOW_POWER``), and
+       the ``settings_`` cases for every other row
    * - Memory reads while the engine updates the coefficients
      - Registers (memory table)
      - ``edge_engine_commit_beat`` (reads in commit only)
@@ -771,9 +772,8 @@ verify after to past the end of the iteration, and checks in every read that
 and that busy with step 0 is read at most once, right before busy falls.
 Because the reads are two cycles apart, this and the late-commit timing of
 ``edge_held_commit`` pin the cycle to within two cycles, not to one. The
-timing of ``PIVOT_FAIL``, ``ALIGN_FAIL``, ``SKIPPED`` and the discard
-counters, and the engine settings other than ``MU`` and ``LOW_POWER``, are
-not checked.
+other event timing rows and the engine settings are checked by the cases
+below.
 
 A stop in the hold-off takes effect only after the remaining tries (13,700
 cycles with a hold-off of 4,096), with ``SKIPPED`` and the skip bit, and
@@ -784,6 +784,103 @@ refuses both. Every check of the cases above is an assertion except that one
 print. The two timing checks were seen to fail with a fault put into a copy of
 their expectations (``irq`` expected two cycles early, the late commit two
 cycles late).
+
+Engine settings
+~~~~~~~~~~~~~~~
+
+``dv/tests/loop_settings.py`` checks the Engine settings and Event timing
+tables of the interface specification on the closed-loop bench, with the
+receiver noise off unless a case says otherwise. For each register we write
+the new value in the step before the one that reads it, where it must be
+used, and again in the step after, where it must not. Which value was used is
+judged from what the ports show: status and counters, the length of a step,
+the cycle of a swap, the alignment and solver results against the
+adaptation model, and the rollback decision. The values written differ by
+hundreds of cycles or by a clear factor, so a step length that we only know
+to one poll (16 cycles) still tells the two values apart. Each case is its
+own ``run.py`` suite (``loop_`` and the case name).
+
+Event timing is judged from the ``irq`` log, which gives the cycle of the
+rise exactly, against ``SEQ_STATUS`` read every other cycle. The event must
+rise after the last read of the old step and no later than the first read of
+the new one, so the resolution is two cycles. Where the status and a
+counter are read in turn, each is seen every four cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``settings_sequencer``
+     - in continuous mode with captures that are always skipped, a mask
+       written in capture chooses the next chain, a mask written in select
+       leaves the running chain and chooses the one after it, single mode
+       written in select is found at the end of the iteration with its chain,
+       and continuous mode written in select of a single iteration still ends
+       in idle. Mode and chain written two cycles after the start command
+       change nothing
+   * - ``settings_capture``
+     - the try count written in select is used and the one written in the
+       first hold-off is not (two discards, then ``SKIPPED``). Hold-offs of
+       2,500 and 5,000 cycles, written in the first try and in the first
+       hold-off, give discard intervals that exceed them by the same 2,758
+       cycles. ``SETTLE`` written two cycles before the start sets the select
+       step (301 and 1,201 cycles for 300 and 1,200), and written two cycles
+       after it changes nothing. ``LOW_POWER`` raised in the middle of the
+       first try discards it and lowered in the hold-off lets the second
+       pass. ``CLIP_MAX`` lowered in select discards a try with 18 rail
+       samples and raised in the hold-off keeps the next one. The last
+       discard and ``SKIPPED`` are visible in the first cycle that reads
+       step 0 after the capture
+   * - ``settings_align``
+     - ``ALIGN_RATIO`` at 255 written in capture fails the delay search, and
+       ``ALIGN_FAIL`` is visible in the first cycle that reads step 0 after
+       align. Written in correlate it changes nothing, and the lane rotations
+       written in align and in the middle of the correlate pass leave the
+       alignment and the accumulators exact against the model
+   * - ``settings_solve``
+     - ``PIVOT_FAIL`` of the low-level capture of ``irq_pivot`` is visible in
+       the first cycle that reads step 0 after solve. ``LOADING`` written in
+       correlate is used by the first solve and written at the start of solve
+       is not, judged from ``x0`` against the float64 solution of either
+       loading. ``REFINE`` written in correlate and at the start of solve
+       (before the first substitutions end) both set the number of
+       refinement steps, seen in the length of solve, and
+       ``REFINE_THRESHOLD`` at its largest written in correlate ends the
+       refinement early. We measured 1,809 cycles a step, and the first step
+       costs about 620 more
+   * - ``settings_commit``
+     - ``COMMIT_LEAD`` of 40 and ``SETTLE`` of 900 written in verify before
+       are used by the engine swap and by the wait after it. A lead of 250
+       written in commit, after the request, is used by the swap back in
+       decide, after a verify capture below ``LOW_POWER``. ``ITER_DONE`` and
+       ``ROLLBACK`` are visible in the first cycle that reads busy clear
+   * - ``settings_margin``
+     - current coefficients with a linear term on data tap 1 that the tables
+       in use lack, ``MU`` at zero and the receiver noise at -20 dBFS. The
+       NumPy loop model (``loop_verify.py``) puts the ratio of the verify
+       errors between 1.16 and 1.89 for any pair of windows. ``VERIFY_MARGIN``
+       of 0 written in verify after over 0xFFFF rolls the tables back, and
+       0xFFFF written over 0 keeps them
+
+``settings_solve`` fails and is listed as a known failure. With
+``LOADING`` at 200 before the start and 2 written at the start of solve,
+``x0`` matches neither loading (relative error 0.85 against 2 and 2.5
+against 200, where the bound is 0.21), while the same run without the write
+matches 200 to 0.011. The other five cases pass.
+
+Some rows can only be checked in part. The lane rotation has no effect at
+the ports by design, so only the absence of damage from a change during a
+pass is checked. The end of a try that is followed by a hold-off is not
+visible, because the hold-off keeps the capture step, so the discard of such
+a try is judged by the intervals only. The cycle in commit at which the
+swap is requested, the cycles of the compare in decide and the point in
+solve at which ``REFINE`` is read are not visible either, so a write close
+to them is not checked. A write of ``CLIP_MAX``, ``REFINE`` or
+``VERIFY_MARGIN`` while the step that reads it runs may use either value,
+and the cases avoid that window. Late commits held by a capture are checked
+in ``edge_held_commit``, and ``GAIN_LIMIT`` in ``engine_access_rules`` and
+``guard_gain_limit_zero``.
 
 Adaptation corner cases
 -----------------------

@@ -629,11 +629,14 @@ def check_solve(script):
             print(f"  info {tag}: solve about {lengths[tag]} cycles, UNREFINED_ERR "
                   f"{regs['regs']['unrefined']}")
 
-        # Refinement steps from the length of solve, one poll either side
+        # Refinement steps from the length of solve, one poll either side. The first
+        # step also sets up the residual, which we allow up to half a step for.
         plain, three, six = lengths["plain"], lengths["correlate"], lengths["solve"]
         step = (six - three) / 3
-        check("refine/correlate_write", abs((three - plain) - 3 * step) <= 2 * POLL
-              and step > 4 * POLL, f"solve {plain}, {three} and {six} cycles for 0, 3 and 6 steps")
+        check("refine/correlate_and_solve_writes", step > 4 * POLL
+              and 3 * step - 2 * POLL <= three - plain <= 3.5 * step + 2 * POLL,
+              f"solve {plain}, {three} and {six} cycles for 0, 3 and 6 steps, "
+              f"{step:.0f} cycles a step")
         steps = (lengths["threshold"] - plain) / step if step > 0 else -1
         check("refine/threshold_exits_early", 0 < steps < 5.5,
               f"{steps:.2f} steps with REFINE_THRESHOLD written in correlate")
@@ -752,12 +755,74 @@ def check_commit(script):
                       "busy clear")
     return analyse
 
+
+# Decide: VERIFY_MARGIN written in verify after
+
+MARGIN_CHAIN = 0
+MARGIN_SEED = 95
+# A linear term on data tap 1 that the tables in use do not have. With the receiver
+# noise at -20 dBFS the NumPy loop model puts E_new X_old / (E_old X_new) between
+# 1.16 and 1.89 for any pair of verify windows, so a margin of 0 rolls back and one
+# of 0xFFFF keeps the tables.
+MARGIN_TERM = -2800
+MARGIN_NOISE = "+orx_noise_dbfs=-20"
+MARGIN_RUNS = (("to_zero", 0xFFFF, 0, True), ("to_max", 0, 0xFFFF, False))
+
+
+def margin_coefficients():
+    old = lc.coefficients(lc.RESET_TAPS, MARGIN_SEED)
+    new = old.copy()
+    new[3] += MARGIN_TERM
+    return old, new
+
+
+def margin_script():
+    chain = MARGIN_CHAIN
+    old, new = margin_coefficients()
+    script = loop.Script()
+    lr.configure(script)
+    script.write(H.SBD_CHAIN_REG(chain, H.SBD_REG_ACT_CTRL), H.SBD_ACT_CTRL_BYPASS)
+    loop.load_both_banks(script, chain, *lc.chain_tables(old, lc.RESET_TAPS, 0))
+    script.write(H.SBD_CHAIN_REG(chain, H.SBD_REG_ACT_CTRL), 0)
+    lc.write_coefficients(script, chain, new)
+    script.write(H.SBD_REG_MU, 0)
+    script.write(H.SBD_REG_CLIP_MAX, 0xFFFF)
+    script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
+    for tag, first, written, rolled in MARGIN_RUNS:
+        script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+        script.write(H.SBD_REG_VERIFY_MARGIN, first)
+        script.write(H.SBD_REG_SEQ_CTRL, single_ctrl(chain))
+        script.write(H.SBD_REG_SEQ_CMD, START)
+        wait_step(script, tag, "verify_after", H.SBD_STEP_VERIFY_AFTER)
+        script.write(H.SBD_REG_VERIFY_MARGIN, written)
+        wait_idle(script, tag)
+        end_reads(script, tag)
+        script.read(H.SBD_CHAIN_REG(chain, H.SBD_REG_ACT_STATUS), label=(tag, "act_status"))
+    script.write(H.SBD_REG_VERIFY_MARGIN, H.SBD_RST_VERIFY_MARGIN)
+    script.write(H.SBD_REG_MU, H.SBD_RST_MU)
+    script.write(H.SBD_REG_CLIP_MAX, H.SBD_RST_CLIP_MAX)
+    script.plusargs = [MARGIN_NOISE]
+    return script
+
+
+def check_margin(script):
+    def analyse(groups, check, folder):
+        for tag, first, written, rolled in MARGIN_RUNS:
+            regs = groups[tag]["regs"]
+            want = H.SBD_IRQ_ITER_DONE | (H.SBD_IRQ_ROLLBACK if rolled else 0)
+            check(f"{tag}/outcome", bits(regs) == want,
+                  f"got {li.names(bits(regs))}, want {li.names(want)} with VERIFY_MARGIN "
+                  f"{written:#x} written in verify after over {first:#x}")
+            li.check_discards(check, tag, regs, {})
+    return analyse
+
 CASES = {
     "settings_sequencer": (sequencer_script, check_sequencer),
     "settings_capture": (capture_script, check_capture),
     "settings_align": (align_script, check_align),
     "settings_solve": (solve_script, check_solve),
     "settings_commit": (commit_script, check_commit),
+    "settings_margin": (margin_script, check_margin),
 }
 
 
@@ -770,8 +835,11 @@ def run_case(binary, name):
         checker(groups, check, folder)
 
     stimulus = solve_stimulus if name == "settings_solve" else loop.stimulus
-    return lc.run_script(binary, name, script, analyse, stimulus,
-                         lc.QUIET_RECEIVER + getattr(script, "plusargs", []))
+    # The receiver takes the first value of a plusarg, so a case that sets the noise skips the quiet one
+    plusargs = getattr(script, "plusargs", [])
+    if not any(arg.startswith("+orx_noise_dbfs=") for arg in plusargs):
+        plusargs = lc.QUIET_RECEIVER + plusargs
+    return lc.run_script(binary, name, script, analyse, stimulus, plusargs)
 
 
 if __name__ == "__main__":

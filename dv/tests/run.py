@@ -327,7 +327,7 @@ SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_capture.py", "--o
 # Each settings case is a suite of its own, so one can be listed as a known failure alone
 SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_settings.py", "--only", name]
                for name in ("settings_sequencer", "settings_capture", "settings_align",
-                            "settings_solve", "settings_commit")})
+                            "settings_solve", "settings_commit", "settings_margin")})
 
 
 def run_suite(item):
