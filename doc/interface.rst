@@ -538,6 +538,9 @@ dropped (``GAIN_LIMIT`` = 0x10000 writes 0):
   an iteration owns, and a ``COMMIT`` for such a chain between its generate
   and decide steps.
 
+A read of memories 0, 1, 2, 5 or 6 is also refused when the engine is busy
+in the cycle before its setup phase, so one whose setup phase falls in the
+first idle cycle after an iteration is refused.
 Only accepted ``MEM_DATA`` accesses step the address. A stop request is
 ignored during initialise. A stop written while the engine is idle is
 accepted and has no effect: the stop pending bit stays clear, no status or

@@ -608,10 +608,14 @@ with one try, stop it in the main capture and issue 300 back-to-back
 answers are logged with the ``RANY`` command of the testbench. Refused reads
 step nothing, so the k-th accepted read must be buffer word k, taken from
 the stimulus once 120 beats read back afterwards have been matched to it.
-The case runs twice, the second time with the burst one cycle later. It
-fails in both rounds. The first accepted read returns a stale word, whether
-its setup phase is in the last busy cycle or in the first idle one, and
-every later read is right. The case is listed as a known failure.
+The case runs twice, the second time with the burst one cycle later, so
+that the first read after busy has its setup phase in the last busy cycle
+in one round and in the first idle cycle in the other. The case first
+failed in both rounds, because that read was accepted with a stale word.
+The engine registers read the buffer and accumulator RAMs for a setup
+phase in the cycle before it, and only while the engine is idle. They now
+also refuse a read when the engine was busy in that cycle, and the case
+passes with 161 of the 300 reads accepted in each round.
 
 The second case of the file, ``boundary_init_bypass`` (suite
 ``loop_boundary_init_bypass``), initialises chain 1 straight after reset,

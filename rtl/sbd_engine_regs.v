@@ -5,8 +5,8 @@
 // APB slave of sbd_regs. Reads are combinational and taken in the setup
 // phase, and writes and MEM_DATA steps happen at the access edge. MEM_DATA
 // reads of the buffer and accumulator RAMs come from a read issued every
-// idle cycle at the word address of the next cycle, so the data is always
-// ready for the next setup phase.
+// idle cycle at the word address of the next cycle, and a read whose RAM
+// cycle fell while the engine was busy is refused.
 module sbd_engine_regs (
     input wire clk,
     input wire rst_n,
@@ -478,6 +478,22 @@ module sbd_engine_regs (
   wire read_only = access_reg == R_SEQ_STATUS || (access_reg >= R_ALIGN_DELAY &&
       access_reg <= R_UNREFINED);
 
+  // Engine busy in the cycle before the setup phase, when the RAMs are read
+  // for it. We refuse the read if the engine was busy then, because the port
+  // was not read for it and still holds an older word.
+  reg busy_delay_reg;
+  reg read_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_delay_reg <= 1'b0;
+      read_busy_reg  <= 1'b0;
+    end else begin
+      busy_delay_reg <= busy;
+      read_busy_reg  <= busy_delay_reg;
+    end
+  end
+
   reg rule_err;
 
   always @* begin
@@ -492,7 +508,7 @@ module sbd_engine_regs (
             owned[access_chain]);
       end
       R_MEM_DATA: begin
-        rule_err = mem_sel_reg > MEM_LAST || past_end || (!idle_memory && busy) ||
+        rule_err = mem_sel_reg > MEM_LAST || past_end || (!idle_memory && (busy || read_busy_reg)) ||
             (access_write && (mem_sel_reg != `SBD_MEM_COEF || owned[mem_chain_reg]));
       end
       default:       rule_err = 1'b0;

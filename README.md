@@ -187,7 +187,6 @@ clock root, and have not been run again since.
 | Engine held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the engine in its commit step until the point passes (about 6.5 s), and a stop takes effect only at the end of that step. |
 | CFR window change after a disable | The interface specification allows a window change two cycles after both stages are disabled and gives the 40-cycle settling rule for thresholds and gains only. The reference model gives the last enabled block of each stage the window it was enabled with, and the design searches that block with the new window, so `dir_window_in_search` is a known failure until the specification states the rule. `dir_window_after_disable` checks the change where both windows give the same result, and passes. |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 776 beats. |
-| Stale `MEM_DATA` read after an iteration | The buffer and accumulator ports are read for the registers only while the engine is idle, and the busy rule is checked in the access phase. A read whose setup phase is in the last busy cycle or the first idle one is therefore accepted with the stale RAM output (`loop_boundary_mem_read`, a known failure). |
 | Initialise clears bypass | An initialise clears `ACT_CTRL` bypass of its chain, which `loop_adapt` relies on, but the interface specification gives `ACT_CTRL` as RW with no such rule (`loop_boundary_init_bypass`, a known failure until one of the two is changed). |
 | Solver readback paths | The solver's vector and solution read ports are combinational (a 24-way select, a shift and a rounding add), and they are the solver's worst path before placement (+226 ps with the port budgets). After a pivot failure `x0` reads zero, but the `dc` items hold partial data. |
 | Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. |
