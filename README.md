@@ -186,7 +186,6 @@ clock root, and have not been run again since.
 | Feedback transient during a verify | A gain step of the observation path inside the verify capture before the commit raises `E_old`, so tables the model finds 3.1 times worse can pass the verify and reach the output (`loop_guard_feedback_step`, a known failure). The verify assumes the feedback gain is steady across both captures, and the adaptation description has no rule that detects a step. |
 | Capture held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the main capture back until the point passes (about 6.5 s), and a stop written meanwhile takes effect only after that capture (`loop_guard_commit_wait`). A stop while generate waits for such a commit takes effect at once (`loop_guard_commit_stop`). |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 776 beats. |
-| Stale `MEM_DATA` read after an iteration | The buffer and accumulator ports are read for the registers only while the engine is idle, and the busy rule is checked in the access phase. A read whose setup phase is in the last busy cycle or the first idle one is therefore accepted with the stale RAM output (`loop_boundary_mem_read`, a known failure). |
 | Solver readback paths | The solver's vector and solution read ports are combinational (a 24-way select, a shift and a rounding add), and they are the solver's worst path before placement (+226 ps with the port budgets). After a pivot failure `x0` reads zero, but the `dc` items hold partial data. |
 | Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
