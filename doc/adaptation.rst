@@ -432,16 +432,18 @@ order. Its modes are idle, a single iteration on one chain, and continuous.
 Initialise writes the tables of the current coefficients into the shadow
 bank, swaps, then writes the new shadow bank, so both banks end equal and
 the active bank is never written. A stop request takes effect at the next
-step boundary. The one exception is the wait at the start of generate for a
-pending commit of the chain to pass, which a software commit can stretch to
-2^31 - 1 beats (about 6.5 s). A stop ends that wait at once, so that the
-busy bit of ``SEQ_STATUS`` reads clear from cycle ``C + 3`` after a stop
-written at ``C``, and the software commit stays pending and swaps at its own
-point. A stop before the commit discards the pending coefficients, and a
-stop after the commit rolls the iteration back. A stop that arrives in
-decide also rolls back once the compare has finished, even when the compare
-would keep the new tables. A change of mask or mode applies from the next
-chain selection.
+step boundary. The exceptions are three waits that can be long: the wait for
+the chain to be quiet before a capture try and the wait at the start of
+generate for a pending commit of the chain to pass, both of which a software
+commit can stretch to 2^31 - 1 beats (about 6.5 s), and the hold-off between
+capture tries. A stop ends any of these waits at once, and a try that was
+waiting never starts. Before the commit the busy bit of ``SEQ_STATUS`` then
+reads clear from cycle ``C + 3`` after a stop written at ``C``, and a
+software commit stays pending and swaps at its own point. A stop before the
+commit discards the pending coefficients, and a stop after the commit rolls
+the iteration back. A stop that arrives in decide also rolls back once the
+compare has finished, even when the compare would keep the new tables. A
+change of mask or mode applies from the next chain selection.
 
 An iteration never changes its chain, whatever is written to ``SEQ_CTRL``
 while it runs. When a continuous iteration ends and the mode reads single,

@@ -566,9 +566,12 @@ software commit for the chain under capture is held, with its point and
 lane, until the capture try has ended, and counts as pending meanwhile. It
 is then taken as a ``COMMIT`` written in the first cycle after the try (the
 first cycle of align, or of the hold-off before the next try), so if its
-point has passed by then, it is a late commit. A capture starts
-only when the chain has had no commit pending for 16 cycles. A ``RETRY``
-count of zero gives one try.
+point has passed by then, it is a late commit. A capture starts only when
+the chain has had no commit pending for 16 cycles. A ``RETRY`` count of zero
+gives one try. A stop written while a capture waits for these 16 cycles, or
+in the hold-off before a further try, ends the iteration at once without
+that try, and a held software commit is then taken in the first cycle after
+the wait.
 
 An iteration that ends early, by a skipped main capture, a failed
 alignment of the main capture or a pivot failure, raises its status bit but
@@ -583,9 +586,13 @@ chain skipped, as a main capture would. It raises ``SKIPPED`` and sets the
 bit of the chain in ``SEQ_STATUS[19:16]``.
 
 A stop ends the iteration with the outcome below, which depends on where it
-takes effect. The table gives the bits that the stop itself raises. A step
+takes effect. A stop in the wait before a capture try, in the hold-off
+between tries or in the wait before generate takes effect at once
+(adaptation description, section Sequencer), and anywhere else at the next
+step boundary. The table gives the bits that the stop itself raises. A step
 that fails in the cycle in which the stop takes effect still raises its own
-bit, as a capture does with ``SKIPPED`` after its last try.
+bit, as a capture does with ``SKIPPED`` after its last try, but a try that
+the stop keeps from starting is not counted, so it raises no ``SKIPPED``.
 
 .. list-table::
    :header-rows: 1

@@ -27,7 +27,7 @@ Checkers
    * - ``sbd_cfr_search_checker``
      - one allocation per stage and block, never a busy generator, busy window, enable per block, busy counters and start-up count
    * - ``sbd_sequencer_step_checker``
-     - every state is left in the cycle after its unit answers or its commit flag clears, a stop ends the wait before generate in the next cycle, and timed states keep to their timer
+     - every state is left in the cycle after its unit answers or its commit flag clears, a stop ends the quiet wait and the hold-off of a capture and the wait before generate in the next cycle, and timed states keep to their timer
    * - ``sbd_sequencer_checker``
      - step order, one owned chain, engine commits only for the owned chain in commit, decide or initialise, engine table writes only to the owned chain and not while its swap is pending, verify after only once the swap has passed
    * - ``sbd_ownership_checker``
@@ -335,7 +335,7 @@ check them at full size.
      - lowest free generator, never a busy generator, block phase and busy windows of both stages, without the checks that need the datapath and without helpers
    * - ``sequencer``
      - k-induction, depth 28
-     - an iteration ends within 266 cycles of select and an initialise within 22, when the units answer within 4 cycles, the commit flags clear within 4, ``SETTLE`` and the hold-off are at most 3 and ``RETRY`` allows at most 2 tries. A stop pending in the wait before generate leads to finish in the next cycle
+     - an iteration ends within 266 cycles of select and an initialise within 22, when the units answer within 4 cycles, the commit flags clear within 4, ``SETTLE`` and the hold-off are at most 3 and ``RETRY`` allows at most 2 tries. A stop pending in the quiet wait or the hold-off of a capture, or in the wait before generate, leads in the next cycle to finish, or to the rollback wait after the swap
    * - ``ownership``
      - k-induction, depth 6
      - software and engine never write the tables of one chain in the same step, commits are held out of captures, and writes to engine-owned resources answer ``pslverr`` and change nothing
@@ -702,7 +702,7 @@ checks what the specification does fix and prints what it observes.
      - ``control_stop_early``, ``control_stop_late``, ``control_stop_decide``,
        ``edge_stop_idle``, ``engine_access_rules`` (initialise)
    * - Stop in the hold-off between two tries of a capture
-     - not stated
+     - Engine access rules, Sequencer (adaptation description)
      - ``edge_stop_holdoff``
    * - Mode, mask or chain written during an iteration
      - Sequencer
@@ -754,9 +754,11 @@ The new cases are each a suite of ``run.py`` like the other edge cases.
        Each is refused and changes nothing, and both banks then give the
        actuator output of the current coefficients
    * - ``edge_stop_holdoff``
-     - a stop in the hold-off after the first discarded try leaves the engine
-       idle with the coefficients, the banks and the loaded flags as before.
-       The further tries, ``SKIPPED`` and the skip bit are printed
+     - a stop written at ``C`` in the hold-off after the first discarded try
+       reads as pending in capture at ``C + 1``, and the engine is no longer
+       busy at ``C + 3``. No further try runs (one low-power discard), and
+       neither ``SKIPPED`` nor the skip bit is raised. The coefficients,
+       the banks and the loaded flags are as before
    * - ``edge_mode_switch``
      - a chain written during a single iteration, and a switch from
        continuous to single mode on another chain during the first capture,
@@ -775,15 +777,14 @@ timing of ``PIVOT_FAIL``, ``ALIGN_FAIL``, ``SKIPPED`` and the discard
 counters, and the engine settings other than ``MU`` and ``LOW_POWER``, are
 not checked.
 
-A stop in the hold-off takes effect only after the remaining tries (13,700
-cycles with a hold-off of 4,096), with ``SKIPPED`` and the skip bit, and
-``edge_stop_holdoff`` still prints this. Before the rule on several command
-bits was made, the idle start with stop started an iteration and dropped the
-stop, and the idle stop with initialise ran the initialise, so the rule now
-refuses both. Every check of the cases above is an assertion except that one
-print. The two timing checks were seen to fail with a fault put into a copy of
-their expectations (``irq`` expected two cycles early, the late commit two
-cycles late).
+Before the rule on several command bits was made, the idle start with stop
+started an iteration and dropped the stop, and the idle stop with initialise
+ran the initialise, so the rule now refuses both. Every check of the cases
+above is an assertion. The two timing checks were seen to fail with a fault
+put into a copy of their expectations (``irq`` expected two cycles early, the
+late commit two cycles late). ``guard_commit_wait`` and ``edge_stop_holdoff``
+were also run against a sequencer that lets a stop sit out the quiet wait and
+the hold-off, and the step checker stopped each run there.
 
 Adaptation corner cases
 -----------------------
@@ -958,9 +959,13 @@ otherwise. The whole set takes about five minutes of simulation.
      - the engine swap comes ``COMMIT_LEAD`` cycles after the commit step
        begins, for leads of 256 and 100, without ``LATE_COMMIT``
    * - ``guard_commit_wait``
-     - a software commit 100,000 beats ahead holds the capture back, and a
-       stop then leaves the engine idle only after the point, with no
-       discard and no event
+     - a software commit 100,000 beats ahead holds the capture back, so the
+       step still reads capture 90,000 cycles after the start with no
+       discard. A stop written there at ``C`` reads in ``SEQ_STATUS`` as
+       pending in capture at ``C + 1`` and no longer busy at ``C + 3``,
+       with no event, no discard and no skip bit. The coefficients stay,
+       the commit is still pending, and the bank changes exactly at the
+       point without ``LATE_COMMIT``
    * - ``guard_commit_stop``
      - a software commit written in solve, with its point 400,000 beats
        after the start, holds generate back. A stop written there at ``C``

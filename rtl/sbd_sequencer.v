@@ -6,10 +6,10 @@
 // generate, verify, commit, verify and decide, starting each unit with a
 // pulse in the first cycle of its state. A stop request or a failed step is
 // acted on only where one step hands over to the next, except that a stop
-// also ends the wait of generate for a software commit. Once the swap has
-// been requested every way out of the iteration passes the rollback states.
-// An iteration that leaves its own uncommitted or rejected tables in the
-// shadow bank marks that bank not loaded on its way out.
+// also ends the waits that a software commit or the hold-off can stretch.
+// Once the swap has been requested every way out of the iteration passes the
+// rollback states. An iteration that leaves its own uncommitted or rejected
+// tables in the shadow bank marks that bank not loaded on its way out.
 module sbd_sequencer (
     input wire clk,
     input wire rst_n,
@@ -382,11 +382,13 @@ module sbd_sequencer (
       state_next = committed_reg ? ST_ROLL_WAIT : ST_FINISH;
     end
 
-    // A software commit can hold generate back for up to 2^31 - 1 beats, so
-    // a stop leaves at once. Nothing has been written to the shadow bank yet,
-    // and the commit still takes the bank it was requested for.
-    if (stop_reg && state_reg == ST_GEN_WAIT) begin
-      state_next = ST_FINISH;
+    // A software commit can hold a capture try or generate back for up to
+    // 2^31 - 1 beats, and the hold-off before a try can last 65,535 cycles,
+    // so a stop leaves these waits at once. The try that was waiting never
+    // starts, and a pending software commit still takes its own bank.
+    if (stop_reg && (state_reg == ST_CAP_QUIET || state_reg == ST_CAP_HOLDOFF ||
+        state_reg == ST_GEN_WAIT)) begin
+      state_next = committed_reg ? ST_ROLL_WAIT : ST_FINISH;
     end
   end
 

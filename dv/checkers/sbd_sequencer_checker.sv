@@ -256,8 +256,9 @@ module sbd_sequencer_step_checker (
 
   a_stop_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_GEN_WAIT && stop |=> state == ST_FINISH)
-  else $error("stop kept waiting for a commit before generate");
+      (state == ST_CAP_QUIET || state == ST_CAP_HOLDOFF || state == ST_GEN_WAIT) && stop |=>
+      state == ($past(committed) ? ST_ROLL_WAIT : ST_FINISH))
+  else $error("stop kept waiting in state %0d", $past(state));
 
   a_uncommitted :
   assert property (@(posedge clk) disable iff (!rst_n) !(committed && (state == ST_SELECT ||

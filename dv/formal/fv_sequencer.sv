@@ -242,6 +242,7 @@ module fv_sequencer #(
   logic [1:0] phase_before;
   logic running_before;
   logic stop_before;
+  logic committed_before;
   logic [7:0] stay_count;
   logic [7:0] stay;
   logic [9:0] age_count;
@@ -258,6 +259,7 @@ module fv_sequencer #(
     phase_before <= phase;
     running_before <= rst_n && !first;
     stop_before  <= dut.stop_reg;
+    committed_before <= dut.committed_reg;
     stay_count   <= stay == 8'hFF ? stay : stay + 8'd1;
     age_count    <= age == 10'h3FF ? age : age + 10'd1;
   end
@@ -348,9 +350,10 @@ module fv_sequencer #(
     if (checking && (in_iteration || in_init)) begin
       a_stay : assert (12'(stay) < stay_max);
     end
-    // A stop does not wait for the commit that holds generate back
-    if (checking && running_before && state_before == ST_GEN_WAIT && stop_before) begin
-      a_stop_wait : assert (state == ST_FINISH);
+    // A stop leaves the waits before a capture try and before generate
+    if (checking && running_before && stop_before && (state_before == ST_CAP_QUIET ||
+        state_before == ST_CAP_HOLDOFF || state_before == ST_GEN_WAIT)) begin
+      a_stop_wait : assert (state == (committed_before ? ST_ROLL_WAIT : ST_FINISH));
     end
     if (checking && in_iteration) begin
       a_iteration_left : assert (12'(age) + left <= 12'(ITERATION_MAX));

@@ -793,30 +793,42 @@ def check_feedback_step(script):
 WAIT_CHAIN = 3
 WAIT_SEED = 89
 WAIT_POINT = 100_000
+# An unheld capture ends within 4,000 beats of the start
+WAIT_HELD = 90_000
 
 
 def commit_wait_script():
     chain = WAIT_CHAIN
     script = prepared_script(chain, lc.coefficients(lc.RESET_TAPS, WAIT_SEED))
     start = arm_single_aligned(script, chain)
-    script.points = {"point": start + WAIT_POINT}
+    point = start + WAIT_POINT
+    script.points = {"point": point}
     tag = "run"
-    script.write(chain_reg(chain, "COMMIT_BEAT"), start + WAIT_POINT)
+    script.write(chain_reg(chain, "COMMIT_BEAT"), point)
     script.write(chain_reg(chain, "COMMIT"), 0)
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
-    script.at(script.cycle + 2 * H.SBD_RST_SETTLE)
+
+    # Still waiting late in the hold, then stopped there
+    script.at(script.cycle + WAIT_HELD)
     script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "waiting"))
-    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
-    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "stopping"))
-    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, WAIT_POINT + lc.IDLE_TIMEOUT,
-                label=(tag, "idle"))
-    script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "idle_beat"))
+    script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "waiting_beat"))
+    li.stop_at_once(script, tag)
     for name, addr in (("irq", H.SBD_REG_IRQ_STATUS), ("status", H.SBD_REG_SEQ_STATUS),
-                       ("act_status", chain_reg(chain, "ACT_STATUS"))):
+                       ("act_status", chain_reg(chain, "ACT_STATUS")),
+                       ("beat", H.SBD_REG_BEAT_COUNT)):
         script.read(addr, label=(tag, name))
     for name, addr in li.DISCARDS.items():
         script.read(addr, label=(tag, name))
     lc.read_memory(script, chain, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
+
+    # Setup phases in cycles P, P + 2 and P + 4 around the point P
+    tag = "swap"
+    offset = lc.align_to_beat(script, point - 64, (tag, "aligned"), 2 * WAIT_POINT)
+    script.at(point + 1 - offset)
+    for name in ("at_point", "after_bank", "after_pending"):
+        script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, name))
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "status"))
     return script
 
 
@@ -825,27 +837,41 @@ def check_commit_wait(script):
         group = groups["run"]
         regs = group["regs"]
         point = script.points["point"]
+
+        # No capture try while the commit is pending
         waiting = regs["waiting"]
-        check("run/waiting", waiting & H.SBD_SEQ_STATUS_BUSY
-              and waiting & STATUS_STEP in (H.SBD_STEP_SELECT, H.SBD_STEP_CAPTURE),
-              f"SEQ_STATUS {waiting:08x}")
-        check("run/stop_pending", regs["stopping"] & H.SBD_SEQ_STATUS_STOP,
-              f"SEQ_STATUS {regs['stopping']:08x}")
-        print(f"  info idle at beat {regs['idle_beat']}, point {point}")
-        # No capture while the commit was pending, so the stop can only land after the point
-        check("run/no_capture_while_pending", regs["idle_beat"] > point,
-              f"idle at beat {regs['idle_beat']}, point {point}")
-        check("run/idle", regs["status"] & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP
-                                            | H.SBD_SEQ_STATUS_STOP) == 0,
-              f"SEQ_STATUS {regs['status']:08x}")
+        check_step(check, "run/held_in_capture", waiting, H.SBD_STEP_CAPTURE)
+        check("run/held_before_point", regs["waiting_beat"] < point,
+              f"read at beat {regs['waiting_beat']}, point {point}")
+        li.check_discards(check, "run", regs, {})
+
+        # The stop ends the wait as a stop before the commit
+        li.check_stop_at_once(check, "run", regs, H.SBD_STEP_CAPTURE, "capture")
+        li.check_idle(check, "run", regs)
         bits = regs["irq"] & li.ENGINE
         check("run/no_event", bits == 0, li.names(bits))
-        li.check_discards(check, "run", regs, {})
-        check("run/swapped", regs["act_status"] & (ACT_PENDING | ACT_LOADED) == ACT_LOADED,
-              f"ACT_STATUS {regs['act_status']:x}")
+        act = regs["act_status"]
+        check("run/commit_still_pending",
+              act & (ACT_PENDING | ACT_LOADED) == ACT_PENDING | ACT_LOADED and regs["beat"] < point,
+              f"ACT_STATUS {act:x} at beat {regs['beat']}")
         old = lc.coefficients(lc.RESET_TAPS, WAIT_SEED)
         current = lc.coefficient_values(group["words"][lc.MEM_CURRENT])
         check("run/coefficients", np.array_equal(current, old), lc.first_difference(current, old))
+
+        # The software commit swaps exactly at its own point
+        swap = groups["swap"]["regs"]
+        bank = act & H.SBD_ACT_STATUS_BANK
+        want = {"at_point": ACT_PENDING | ACT_LOADED | bank,
+                "after_bank": ACT_PENDING | ACT_LOADED | (bank ^ 1),
+                "after_pending": ACT_LOADED | (bank ^ 1)}
+        for name, value in want.items():
+            check(f"swap/{name}", swap[name] & 0xF == value,
+                  f"ACT_STATUS {swap[name]:x}, want {value:x}")
+        late = swap["irq"] & H.SBD_IRQ_LATE_COMMIT(WAIT_CHAIN)
+        check("swap/not_late", not late, f"IRQ_STATUS {swap['irq']:08x}")
+        engine = swap["irq"] & li.ENGINE
+        check("swap/no_event", engine == 0, li.names(engine))
+        li.check_idle(check, "swap", swap)
     return analyse
 
 
@@ -1140,9 +1166,6 @@ STOP_LANE = 1
 # Generate begins about 192,100 beats after the start, so the point lies
 # about 208,000 beats past the stop
 STOP_POINT = 400_000
-# SEQ_STATUS is no longer busy from cycle C + 3 after a stop written at C
-STOP_BOUND = 3
-STOP_READS = 4
 
 
 def commit_stop_script():
@@ -1164,10 +1187,7 @@ def commit_stop_script():
     script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "gen_beat"))
     script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, "act_generate"))
 
-    # Reads back to back, so the setup phase of read k lies in cycle C + 2k + 1
-    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
-    for index in range(STOP_READS):
-        script.read(H.SBD_REG_SEQ_STATUS, label=(tag, f"stop{index}"))
+    li.stop_at_once(script, tag)
     for name, addr in (("irq", H.SBD_REG_IRQ_STATUS),
                        ("act_status", chain_reg(chain, "ACT_STATUS")),
                        ("beat", H.SBD_REG_BEAT_COUNT)):
@@ -1199,21 +1219,8 @@ def check_commit_stop(script):
         check("run/pending_at_generate", regs["act_generate"] & ACT_PENDING and gen < point,
               f"ACT_STATUS {regs['act_generate']:x} at beat {gen}, point {point}")
 
-        # The stop lands in the wait and busy clears by C + STOP_BOUND
-        reads = [regs[f"stop{index}"] for index in range(STOP_READS)]
-        first = reads[0]
-        check("run/stop_in_generate", first & H.SBD_SEQ_STATUS_STOP
-              and first & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP)
-              == H.SBD_SEQ_STATUS_BUSY | H.SBD_STEP_GENERATE, f"SEQ_STATUS {first:08x}")
-        setups = [2 * index + 1 for index in range(STOP_READS)]
-        shown = "SEQ_STATUS " + ", ".join(f"C + {setup}: {value:08x}"
-                                          for setup, value in zip(setups, reads))
-        idle = [setup for setup, value in zip(setups, reads)
-                if not value & (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP)]
-        busy = [setup for setup, value in zip(setups, reads) if setup not in idle]
-        check("run/idle_within_bound", idle and max(busy, default=0) < min(idle) <= STOP_BOUND,
-              shown)
-        check("run/stop_cleared", not reads[-1] & H.SBD_SEQ_STATUS_STOP, shown)
+        # The stop lands in the wait and busy clears by C + 3
+        li.check_stop_at_once(check, "run", regs, H.SBD_STEP_GENERATE, "generate")
 
         # A stop before the commit: no event, the tables in use and the software commit kept
         bits = regs["irq"] & li.ENGINE

@@ -122,6 +122,35 @@ def check_idle(check, tag, regs, skipped=0):
     check(f"{tag}/skip_field", field == skipped, f"SEQ_STATUS[19:16] {field:x}, want {skipped:x}")
 
 
+# A stop written at C leaves SEQ_STATUS no longer busy from cycle C + 3
+STOP_BOUND = 3
+STOP_READS = 4
+
+
+def stop_at_once(script, tag):
+    """Write a stop at C, then read SEQ_STATUS with setup phases in C + 1, C + 3 and on."""
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    for index in range(STOP_READS):
+        script.read(H.SBD_REG_SEQ_STATUS, label=(tag, f"stop{index}"))
+
+
+def check_stop_at_once(check, tag, regs, step, step_name):
+    """Stop pending in the given step at C + 1, busy clear by C + STOP_BOUND, then stop clear."""
+    busy_step = H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STEP_MASK
+    reads = [regs[f"stop{index}"] for index in range(STOP_READS)]
+    first = reads[0]
+    check(f"{tag}/stop_in_{step_name}", first & H.SBD_SEQ_STATUS_STOP
+          and first & busy_step == H.SBD_SEQ_STATUS_BUSY | step, f"SEQ_STATUS {first:08x}")
+    setups = [2 * index + 1 for index in range(STOP_READS)]
+    shown = "SEQ_STATUS " + ", ".join(f"C + {setup}: {value:08x}"
+                                      for setup, value in zip(setups, reads))
+    idle = [setup for setup, value in zip(setups, reads) if not value & busy_step]
+    busy = [setup for setup in setups if setup not in idle]
+    check(f"{tag}/idle_within_bound", idle and max(busy, default=0) < min(idle) <= STOP_BOUND,
+          shown)
+    check(f"{tag}/stop_cleared", not reads[-1] & H.SBD_SEQ_STATUS_STOP, shown)
+
+
 def started(check, tag, regs):
     check(f"{tag}/started", regs["started"] & H.SBD_SEQ_STATUS_BUSY,
           f"SEQ_STATUS {regs['started']:08x} after the start")

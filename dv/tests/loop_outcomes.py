@@ -775,12 +775,9 @@ def stop_holdoff_script():
     # The first discard opens the hold-off, and the stop follows within a poll
     script.wait(H.SBD_REG_DISCARD_LOWPWR, MAX32, 0, lc.ITER_TIMEOUT, not_equal=True,
                 label=("stop", "discarded"))
-    script.write(H.SBD_REG_SEQ_CMD, STOP)
-    script.read(H.SBD_REG_SEQ_STATUS, label=("stop", "stopping"))
-    script.read(H.SBD_REG_BEAT_COUNT, label=("stop", "stop_beat"))
+    li.stop_at_once(script, "stop")
     script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.STEP_TIMEOUT,
                 label=("stop", "idle"))
-    script.read(H.SBD_REG_BEAT_COUNT, label=("stop", "idle_beat"))
     script.read(H.SBD_REG_SEQ_STATUS, label=("stop", "status"))
     script.read(H.SBD_REG_IRQ_STATUS, label=("stop", "irq"))
     for name, addr in li.DISCARDS.items():
@@ -795,24 +792,17 @@ def stop_holdoff_script():
 def check_stop_holdoff(groups, check, windows):
     group = groups["stop"]
     regs = group["regs"]
-    stopping = regs["stopping"]
-    check("stop/in_capture", stopping & H.SBD_SEQ_STATUS_STOP
-          and stopping & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_CAPTURE,
-          f"SEQ_STATUS {stopping:08x} after the stop")
-    status = regs["status"]
-    check("stop/idle", status & (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STOP
-                                 | H.SBD_SEQ_STATUS_STEP_MASK) == 0, f"SEQ_STATUS {status:08x}")
+    li.check_stop_at_once(check, "stop", regs, H.SBD_STEP_CAPTURE, "capture")
+
+    # A stop before the commit, with no further try and nothing skipped
+    li.check_idle(check, "stop", regs)
+    bits = regs["irq"] & li.ENGINE
+    check("stop/no_event", bits == 0, li.names(bits))
+    li.check_discards(check, "stop", regs, {"lowpwr": 1})
     act = regs["act_status"]
     check("stop/banks", act & 0xF == H.SBD_ACT_STATUS_BANK | ACT_LOADED, f"ACT_STATUS {act:x}")
     lc.check_coefficients(check, "stop/coefficients", group["words"][H.SBD_MEM_COEF],
                           lc.coefficients(lc.RESET_TAPS, HOLDOFF_SEED))
-    others = {name: regs[name] for name in li.DISCARDS if name != "lowpwr"}
-    check("stop/low_power_only", regs["lowpwr"] >= 1 and not any(others.values()),
-          f"low power {regs['lowpwr']}, others {others}")
-    skipped = (status & H.SBD_SEQ_STATUS_SKIP_MASK) >> H.SBD_SEQ_STATUS_SKIP_SHIFT
-    print(f"  info stop in the hold-off: idle {regs['idle_beat'] - regs['stop_beat']} cycles "
-          f"after the stop, {regs['lowpwr']} of {TRIES} tries discarded, engine bits "
-          f"{li.names(regs['irq'] & li.ENGINE)}, skip field {skipped:x}")
 
 
 # Mode and chain changes while an iteration runs
