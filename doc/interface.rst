@@ -678,7 +678,7 @@ except where the table names a single cycle in which the value is taken.
    * - ``ALIGN_RATIO``
      - in the delay search of align
    * - ``LOADING``
-     - at the start of solve
+     - in the first cycle of solve, and held for the whole solve
    * - ``REFINE``, ``REFINE_THRESHOLD``
      - during solve, after the first substitutions
    * - ``MU``

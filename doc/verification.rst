@@ -868,11 +868,14 @@ counter are read in turn, each is seen every four cycles.
        of 0 written in verify after over 0xFFFF rolls the tables back, and
        0xFFFF written over 0 keeps them
 
-``settings_solve`` fails and is listed as a known failure. With
-``LOADING`` at 200 before the start and 2 written at the start of solve,
-``x0`` matches neither loading (relative error 0.85 against 2 and 2.5
-against 200, where the bound is 0.21), while the same run without the write
-matches 200 to 0.011. The other five cases pass.
+``settings_solve`` failed at first. With ``LOADING`` at 200 before the
+start and 2 written at the start of solve, ``x0`` matched neither loading
+(relative error 0.85 against 2 and 2.5 against 200, where the bound is
+0.21), while the same run without the write matched 200 to 0.011. The
+solver added the register value to each diagonal entry as the entry passed,
+so a write during the load reached only some of them. The load now holds
+the loading from the first cycle of solve, and the case passes, as do the
+other five.
 
 Some rows can only be checked in part. The lane rotation has no effect at
 the ports by design, so only the absence of damage from a change during a

@@ -62,6 +62,7 @@ module sbd_solver_load #(
   reg [1:0] state_reg;
   reg [RD_ADDR_W-1:0] addr_reg;
   reg [4:0] row_reg;
+  reg [LOAD_W-1:0] loading_reg;
   reg [4:0] col_reg;
   reg [4:0] pipe_valid_reg;
   reg [SHIFT_W-1:0] shift_reg[0:N-1];
@@ -88,9 +89,10 @@ module sbd_solver_load #(
       case (state_reg)
         ST_IDLE: begin
           if (start) begin
-            state_reg <= ST_DIAG;
-            addr_reg  <= {RD_ADDR_W{1'b0}};
-            row_reg   <= 5'd0;
+            state_reg   <= ST_DIAG;
+            addr_reg    <= {RD_ADDR_W{1'b0}};
+            row_reg     <= 5'd0;
+            loading_reg <= loading;
           end
         end
         ST_DIAG: begin
@@ -337,8 +339,11 @@ module sbd_solver_load #(
     addr3_reg <= addr2_reg;
   end
 
-  // Stage 4: loading on the diagonal, then the writes
-  wire signed [MANT_W+1:0] loaded = m_i_reg + $signed({{(MANT_W + 2 - LOAD_W) {1'b0}}, loading});
+  // Stage 4: loading on the diagonal, then the writes. The loading is held
+  // from the start, so a LOADING write during the load reaches no entry.
+  wire signed [MANT_W+1:0] loaded = m_i_reg + $signed(
+      {{(MANT_W + 2 - LOAD_W) {1'b0}}, loading_reg}
+  );
   wire signed [MANT_W-1:0] loaded_i = loaded > MANT_MAX ? MANT_MAX[MANT_W-1:0] : loaded[MANT_W-1:0];
   wire signed [MANT_W-1:0] entry_i = is_diag3_reg ? loaded_i : m_i_reg[MANT_W-1:0];
   wire [1:0] m_high_unused = m_i_reg[MANT_W+1:MANT_W] ^ m_q_reg[MANT_W+1:MANT_W];
