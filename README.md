@@ -35,7 +35,15 @@ adaptation description found four faults that let wrong data reach the output or
 tables in use: a refused partial write stepped the pulse tap address, a taps
 change reached beats already in the actuator, a verify of a bypassed chain
 judged nothing, and tables the engine had abandoned still read as loaded.
-All four are mended, each with its case. This is not yet release 1.0: the
+A later audit of where requests meet, and a review of the control RTL, found
+three more: a capture buffer read in the first cycles after an iteration
+returned a stale word, a diagonal loading written during the load of the
+solver reached only some entries, and a window written after a CFR disable
+reached the block still in the search. All seven are mended, each with its
+case, and the specification now states the outcomes the audits found
+missing, apart from the few read points listed in the known issues. A stop now ends the long waits of an iteration (for a quiet
+chain, between capture tries and for a software commit) within three
+cycles. This is not yet release 1.0: the
 layout of the block unit by unit is under way, and the known issues below
 list what is missing or below target.
 
