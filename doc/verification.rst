@@ -707,7 +707,15 @@ checks what the specification does fix and prints what it observes.
        ``edge_stop_idle``, ``engine_access_rules`` (initialise)
    * - Stop in the hold-off between two tries of a capture
      - Engine access rules, Sequencer (adaptation description)
-     - ``edge_stop_holdoff``
+     - ``edge_stop_holdoff``, ``stop_holdoff_verify_before``,
+       ``stop_holdoff_verify_after``, ``stop_sweep_holdoff``
+   * - Stop in the quiet wait, a settle or a running try, and at a step boundary
+     - Engine access rules, Sequencer (adaptation description)
+     - ``stop_quiet_held_commit``, ``stop_select_settle``,
+       ``stop_commit_settle``, ``stop_capture_try``, ``stop_edge_commit``,
+       ``stop_edge_decide``, ``stop_edge_end``, ``stop_sweep_quiet``,
+       ``stop_generate_wait``, ``stop_held_commit_edge``,
+       ``stop_verify_last_try``, ``stop_verify_align_fail``
    * - Mode, mask or chain written during an iteration
      - Sequencer
      - ``control_mask_mode``, ``edge_mode_switch``
@@ -1180,6 +1188,132 @@ One of the guard cases fails on the present RTL and is listed as a known
 failure. ``guard_feedback_step`` shows that the verify rule can keep bad
 tables when a feedback step inflates ``E_old``. Nothing in the adaptation
 description prevents it, so it stays a known limitation.
+
+Stop cases
+----------
+
+``dv/tests/loop_stops.py`` checks where a stop takes effect and what it
+leaves behind, on the closed-loop bench with the receiver noise off. Each case
+is its own ``run.py`` suite (``loop_`` and the case name). Chains start from
+near-identity coefficients with their tables in both banks and bank 1
+active. Every case reads back the engine status bits,
+``ITER_CYCLES``, the discard counters, ``ACT_STATUS`` and the current,
+previous and pending coefficients, and where tables could have changed it
+compares a DAC dump with the actuator model of the tables that must be in
+use. Expected values come from the outcome table of the interface
+specification (section Engine access rules) and from the adaptation model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``stop_holdoff_verify_before``
+     - the power floor is raised in generate, so the first try of the verify
+       capture before the commit is discarded. A stop in the hold-off that
+       follows reads as pending in verify before at ``C + 1`` and busy is
+       clear at ``C + 3``. No bit is raised, one discard is counted, the
+       coefficients stay and the shadow bank is marked not loaded
+       (``ACT_STATUS`` 0x9). The DAC output matches the old tables
+   * - ``stop_holdoff_verify_after``
+     - the same stop in the hold-off of the verify capture after the commit,
+       with ``COMMIT_LEAD`` at 100. The swap back is pending at ``C + 7``,
+       and the iteration ends with ``ROLLBACK`` alone, ``ITER_CYCLES`` at
+       zero, one discard, ``ACT_STATUS`` 0x9 and the DAC output on the old
+       tables
+   * - ``stop_quiet_held_commit``
+     - a software commit swaps at ``P`` while the main capture waits for it.
+       A second ``COMMIT`` written at ``P + 8`` is held, and a stop at
+       ``P + 12`` ends the wait with busy clear by ``C + 3``. With its point
+       20,000 beats ahead the held commit swaps exactly at its point and lane,
+       seen in ``ACT_STATUS`` and on the DAC, without ``LATE_COMMIT``. With
+       its point already passed it is a late commit. The DAC shows the swap
+       at ``(A + 1, 0)``, and ``LATE_COMMIT`` is read clear before ``A + 3``
+       and set from then on, ``A`` being the first cycle after the wait
+   * - ``stop_select_settle``
+     - with ``SETTLE`` at 6,000, a stop 200 cycles into select is still
+       pending in select 3,000 cycles later. Busy clears within a poll of
+       the end of the settle, no capture is made (the first words of the
+       ``z`` buffer are unchanged) and nothing else changes
+   * - ``stop_commit_settle``
+     - with ``SETTLE`` at 6,000, a stop after the engine swap is still
+       pending in commit 3,000 cycles later and ends with ``ROLLBACK``
+       alone once the settle is over, with the old tables back on the DAC
+   * - ``stop_capture_try``
+     - a stop 200 cycles into a running main capture try lets the try run
+       to its end. A kept try fills the buffer with 2,731 beats of the model
+       DAC output and raises nothing. A discarded last try raises ``SKIPPED``
+       and the skip bit, and a discarded first try of three counts one
+       discard and starts no further try
+   * - ``stop_held_commit_edge``
+     - the same late ``COMMIT`` written at ``C - 4``, ``C - 3`` and ``C - 2``
+       before the stop at ``C``, and at ``C + 2`` to ``C + 5`` after it. Each
+       is accepted and swaps once at lane 0 with ``LATE_COMMIT``, either held
+       and taken in a cycle from ``C + 1`` to ``C + 3`` or taken in its own
+       cycle
+   * - ``stop_verify_last_try``
+     - with one try, the power floor raised before the verify capture and a
+       stop written 200 cycles into the running try. The try is discarded
+       with the stop pending, so the iteration must end with the stop's row
+       of the outcome table plus ``SKIPPED`` of the failed capture. Before
+       the commit that is ``SKIPPED`` alone, after it ``ROLLBACK`` and
+       ``SKIPPED``, each with the skip bit, one discard, ``ITER_CYCLES`` at
+       zero and ``ACT_STATUS`` 0x9
+   * - ``stop_verify_align_fail``
+     - the receiver gives its DC offset alone from correlate on, so the gain
+       check of the verify capture before the commit fails. A stop written
+       200 cycles into verify before must end the iteration with no bit at
+       all, because a failed verify alignment has no bit of its own
+   * - ``stop_edge_commit``, ``stop_edge_decide``, ``stop_edge_end``
+     - stops written in the two cycles around the step boundary from verify
+       before to commit, from verify after to decide, and from decide to the
+       closing cycle. The step field read at ``C + 1`` names the step that
+       takes the stop, and the outcome must be that step's row of the outcome
+       table. A stop that reaches the closing cycle must change nothing
+   * - ``stop_sweep_quiet``, ``stop_sweep_holdoff``
+     - with every try below the power floor, a stop is written in each cycle
+       from just before the quiet wait of the main capture (one try) or
+       the end of the hold-off after its first try (two tries) until the try
+       has started. Each stop either ends the wait at once with no further
+       discard and no ``SKIPPED``, or lets the try run, which counts one more
+       discard and raises ``SKIPPED``. The stops must switch from the first
+       kind to the second exactly once
+   * - ``stop_generate_wait``
+     - a software commit swaps bank 0 (other tables) in at ``P`` while
+       generate waits for it, and a stop is written in each cycle from ``P``
+       to ``P + 10``. A stop taken in the wait leaves bank 1 loaded with the
+       old tables, so a software ``COMMIT`` of it is accepted and the DAC
+       shows the old tables. A stop taken after generate began leaves bank 1
+       not loaded, the ``COMMIT`` is refused and the DAC keeps the other
+       tables. The stops must switch from the first kind to the second
+       exactly once
+
+The edge and sweep cases cannot see the boundary in advance, because the
+quiet wait and the hold-off do not show in the step field. They first run the
+same script without a stop, once with a poll to find the boundary within 16
+cycles and once with a read every other cycle to find it within two. The
+stop runs then repeat that script with the stop at an exact cycle, and every
+run starts from the same beat so that the engine timing repeats.
+
+On the present RTL two cases fail and are listed as known failures. In
+``stop_verify_last_try`` the stop in the discarded last try before the commit
+raises ``ROLLBACK`` and ``SKIPPED``, and in ``stop_verify_align_fail`` the
+stop raises ``ROLLBACK``. Nothing was committed in either, and without the
+stop both failures would raise ``ROLLBACK`` with ``ITER_DONE``, so the bits
+match neither outcome. The tables, coefficients and banks are right in both.
+The other thirteen cases pass. A stop seen in the last cycle of
+verify before, of verify after or of decide is taken by that step, and one
+seen in the first cycle of commit or decide by the new step. One seen in the
+closing cycle reads as pending there and changes nothing. Counted from the
+first cycle of the capture step (known to within one cycle), a stop written
+17 cycles later still ends the quiet wait and one written 18 cycles later
+lets the try run. Counted from the first cycle of the hold-off, with a
+hold-off of 256, the same happens at 275 and 276 cycles, so a quiet wait of
+the same length follows the hold-off. The
+wait of generate is left after the cycle ``P + 4`` in which the commit flag
+clears. The rollback after a stop in the verify-after hold-off runs in the
+decide step, with the old bank back about ``C + 107`` and busy clear about
+``C + 109`` at a ``COMMIT_LEAD`` of 100.
 
 Random soak
 -----------

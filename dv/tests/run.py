@@ -324,6 +324,15 @@ SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_capture.py", "--o
                for name in ("capture_edge_tdd", "capture_edge_obs", "capture_edge_rail",
                             "capture_align_kept")})
 
+# Each stop case is a suite of its own, so one can be listed as a known failure alone
+SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_stops.py", "--only", name]
+               for name in ("stop_holdoff_verify_before", "stop_holdoff_verify_after",
+                            "stop_quiet_held_commit", "stop_select_settle", "stop_commit_settle",
+                            "stop_capture_try", "stop_edge_commit", "stop_edge_decide",
+                            "stop_edge_end", "stop_sweep_quiet", "stop_sweep_holdoff",
+                            "stop_generate_wait", "stop_held_commit_edge",
+                            "stop_verify_last_try", "stop_verify_align_fail")})
+
 # Each settings case is a suite of its own, so one can be listed as a known failure alone
 SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_settings.py", "--only", name]
                for name in ("settings_sequencer", "settings_capture", "settings_align",
