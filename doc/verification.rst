@@ -713,7 +713,8 @@ checks what the specification does fix and prints what it observes.
      - Engine access rules, Sequencer (adaptation description)
      - ``stop_quiet_held_commit``, ``stop_select_settle``,
        ``stop_commit_settle``, ``stop_capture_try``, ``stop_edge_commit``,
-       ``stop_edge_decide``, ``stop_edge_end``, ``stop_sweep_quiet``,
+       ``stop_edge_decide``, ``stop_edge_end``, ``stop_edge_next``,
+       ``stop_sweep_quiet``,
        ``stop_generate_wait``, ``stop_held_commit_edge``,
        ``stop_verify_last_try``, ``stop_verify_align_fail``
    * - Mode, mask or chain written during an iteration
@@ -1270,6 +1271,11 @@ specification (section Engine access rules) and from the adaptation model.
        closing cycle. The step field read at ``C + 1`` names the step that
        takes the stop, and the outcome must be that step's row of the outcome
        table. A stop that reaches the closing cycle must change nothing
+   * - ``stop_edge_next``
+     - the same around the end of decide in continuous mode over chains 0
+       and 1, with one more stop seen in the first cycle of the select of
+       chain 1. Every stop must leave the engine idle within 2,000 cycles,
+       with chain 1 untouched
    * - ``stop_sweep_quiet``, ``stop_sweep_holdoff``
      - with every try below the power floor, a stop is written in each cycle
        from just before the quiet wait of the main capture (one try) or
@@ -1301,10 +1307,11 @@ raises ``ROLLBACK`` and ``SKIPPED``, and in ``stop_verify_align_fail`` the
 stop raises ``ROLLBACK``. Nothing was committed in either, and without the
 stop both failures would raise ``ROLLBACK`` with ``ITER_DONE``, so the bits
 match neither outcome. The tables, coefficients and banks are right in both.
-The other thirteen cases pass. A stop seen in the last cycle of
+The other fourteen cases pass. A stop seen in the last cycle of
 verify before, of verify after or of decide is taken by that step, and one
 seen in the first cycle of commit or decide by the new step. One seen in the
-closing cycle reads as pending there and changes nothing. Counted from the
+closing cycle reads as pending there and changes nothing, and in continuous
+mode it also keeps the next chain from being captured. Counted from the
 first cycle of the capture step (known to within one cycle), a stop written
 17 cycles later still ends the quiet wait and one written 18 cycles later
 lets the try run. Counted from the first cycle of the hold-off, with a

@@ -754,7 +754,12 @@ EDGES = {
     "commit": (H.SBD_STEP_VERIFY_BEFORE, H.SBD_STEP_COMMIT),
     "decide": (H.SBD_STEP_VERIFY_AFTER, H.SBD_STEP_DECIDE),
     "end": (H.SBD_STEP_DECIDE, H.SBD_STEP_IDLE),
+    "next": (H.SBD_STEP_DECIDE, H.SBD_STEP_SELECT),
 }
+# In continuous mode over chains 0 and 1 the next chain follows the closing cycle,
+# so a stop there must end the engine within the select of that chain
+NEXT_MASK = 0b0011
+NEXT_TIMEOUT = 2000
 FINE_READS = 10
 # Outcome of a stop taken by a step: (engine bits, ITER_CYCLES updated)
 STOP_OUTCOMES = {
@@ -773,6 +778,13 @@ def edge_script(edge, mode, value=None):
     script = prepared_script(chain, EDGE_SEED)
     script.write(H.SBD_REG_SETTLE, EDGE_SETTLE)
     arm(script, chain)
+    idle_timeout = lc.ITER_TIMEOUT
+    if edge == "next":
+        lr.prepare_chain(script, 1, lc.coefficients(lc.RESET_TAPS, EDGE_SEED))
+        script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+        script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS
+                     | NEXT_MASK << H.SBD_SEQ_CTRL_MASK_SHIFT)
+        idle_timeout = NEXT_TIMEOUT
     tag = "run"
     offset = lc.align_to_beat(script, (script.cycle + 4096) & ~15, (tag, "aligned"))
     script.go = script.cycle + offset
@@ -782,18 +794,25 @@ def edge_script(edge, mode, value=None):
     if mode == "coarse":
         wait_step(script, tag, old_step, "old")
         wait_step(script, tag, new_step, "new")
+        if edge == "next":
+            script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
     elif mode == "fine":
         script.at(value - 2 * FINE_READS + 2 - offset)
         for index in range(FINE_READS):
             script.read(H.SBD_REG_SEQ_STATUS, label=(tag, f"fine{index}"))
         script.fine_setups = [value - 2 * FINE_READS + 1 + 2 * index for index in range(FINE_READS)]
+        if edge == "next":
+            script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
     else:
         script.at(value - offset)
         script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
         script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "stop0"))
-    wait_idle(script, tag, lc.ITER_TIMEOUT)
+    wait_idle(script, tag, idle_timeout)
     closing_reads(script, tag, chain)
     coefficient_reads(script, tag, chain)
+    if edge == "next":
+        script.read(chain_reg(1, "ACT_STATUS"), label=("next", "act_status"))
+        coefficient_reads(script, "next", 1)
     if mode == "stop":
         lcon.settle_and_dump(script, "final", chain)
     return script
@@ -819,7 +838,9 @@ def edge_case(binary, edge):
 
     def coarse(groups, check, windows, found):
         group = groups["run"]
-        check("coarse/old_step", group["regs"]["old"] & STEP == old_step)
+        seen = group["regs"]["old"]
+        check("coarse/old_step", seen & STEP == old_step and (seen & H.SBD_SEQ_STATUS_CHAIN_MASK)
+              >> H.SBD_SEQ_STATUS_CHAIN_SHIFT == EDGE_CHAIN, status_text(seen))
         found["poll"] = group["cycles"]["new"]
         found["baseline"] = group
         bits = group["regs"]["irq"] & li.ENGINE
@@ -856,7 +877,8 @@ def edge_case(binary, edge):
     boundary = fine_found["boundary"]
     failures = []
     sides = set()
-    for stop in (boundary - 2, boundary - 1, boundary):
+    last = boundary + 1 if edge == "next" else boundary
+    for stop in range(boundary - 2, last + 1):
         script = edge_script(edge, "stop", stop)
         tag = f"C{stop - boundary:+d}"
 
@@ -868,7 +890,16 @@ def edge_case(binary, edge):
             busy = bool(seen & BUSY)
             print(f"  {tag}: stop written at {stop}, {status_text(seen)} at {stop + 1}")
             check(f"{tag}/one_of_two", busy and step in (old_step, new_step)
-                  or edge == "end" and not busy, status_text(seen))
+                  or edge == "end" and not busy
+                  or edge == "next" and busy and step == H.SBD_STEP_IDLE, status_text(seen))
+            if edge == "next":
+                # The next chain is selected at most, so nothing of it changes
+                nxt = groups["next"]
+                act = nxt["regs"]["act_status"] & 0xF
+                check(f"{tag}/next_chain_banks", act == PREPARED, f"ACT_STATUS {act:x}")
+                current = lc.coefficient_values(nxt["words"][H.SBD_MEM_COEF])
+                check(f"{tag}/next_chain_coefficients", np.array_equal(current, old),
+                      lc.first_difference(current, old))
             if busy and step in STOP_OUTCOMES:
                 check(f"{tag}/stop_pending", seen & STOP, status_text(seen))
                 bits, done = STOP_OUTCOMES[step]

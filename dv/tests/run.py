@@ -329,8 +329,8 @@ SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_stops.py", "--onl
                for name in ("stop_holdoff_verify_before", "stop_holdoff_verify_after",
                             "stop_quiet_held_commit", "stop_select_settle", "stop_commit_settle",
                             "stop_capture_try", "stop_edge_commit", "stop_edge_decide",
-                            "stop_edge_end", "stop_sweep_quiet", "stop_sweep_holdoff",
-                            "stop_generate_wait", "stop_held_commit_edge",
+                            "stop_edge_end", "stop_edge_next", "stop_sweep_quiet",
+                            "stop_sweep_holdoff", "stop_generate_wait", "stop_held_commit_edge",
                             "stop_verify_last_try", "stop_verify_align_fail")})
 
 # Each settings case is a suite of its own, so one can be listed as a known failure alone
