@@ -1306,12 +1306,14 @@ On the present RTL two cases fail and are listed as known failures. In
 raises ``ROLLBACK`` and ``SKIPPED``, and in ``stop_verify_align_fail`` the
 stop raises ``ROLLBACK``. Nothing was committed in either, and without the
 stop both failures would raise ``ROLLBACK`` with ``ITER_DONE``, so the bits
-match neither outcome. The tables, coefficients and banks are right in both.
+match neither outcome. They would be right if ``ROLLBACK`` counted as the own
+bit of a failed verify, which the interface specification does not say. The
+tables, coefficients and banks are right in both.
 The other fourteen cases pass. A stop seen in the last cycle of
 verify before, of verify after or of decide is taken by that step, and one
 seen in the first cycle of commit or decide by the new step. One seen in the
 closing cycle reads as pending there and changes nothing, and in continuous
-mode it also keeps the next chain from being captured. Counted from the
+mode the engine still goes idle within 2,000 cycles. Counted from the
 first cycle of the capture step (known to within one cycle), a stop written
 17 cycles later still ends the quiet wait and one written 18 cycles later
 lets the try run. Counted from the first cycle of the hold-off, with a
