@@ -559,7 +559,7 @@ SELECT_SEED = 105
 SELECT_SETTLE = 6000
 SELECT_STOP_AFTER = 200
 SELECT_STILL = 3000
-# A stop waits for the end of its step, read a few cycles after it ends
+# Cycles allowed after a step ends for the stop to clear busy
 END_SLACK = 8
 
 
@@ -679,7 +679,7 @@ TRY_CHAIN = 1
 TRY_SEED = 107
 TRY_INTO = 200
 TRY_STILL = 1000
-# Run: (tries, power floor raised, discards, SKIPPED)
+# Run: (tries, power floor raised)
 TRY_RUNS = {
     "kept": (TRIES, False),
     "last": (1, True),
