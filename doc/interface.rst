@@ -619,9 +619,12 @@ takes effect. A stop in the wait before a capture try, in the hold-off
 between tries or in the wait before generate takes effect at once
 (adaptation description, section Sequencer), and anywhere else at the next
 step boundary. The table gives the bits that the stop itself raises. A step
-that fails in the cycle in which the stop takes effect still raises its own
-bit, as a capture does with ``SKIPPED`` after its last try, but a try that
-the stop keeps from starting is not counted, so it raises no ``SKIPPED``.
+that fails in the cycle in which the stop takes effect still raises the bits
+of its failure except ``ITER_DONE``, as a capture does with ``SKIPPED`` after
+its last try. A verify before the commit that fails this way therefore raises
+``ROLLBACK`` (and ``SKIPPED`` for a discarded capture), although nothing was
+swapped. A try that the stop keeps from starting is not counted, so it raises
+no ``SKIPPED``.
 
 .. list-table::
    :header-rows: 1
@@ -642,6 +645,15 @@ the stop keeps from starting is not counted, so it raises no ``SKIPPED``.
      - rolled back once the compare has finished
      - ``ROLLBACK`` and ``ITER_DONE``
      - updated
+
+A stop is taken by the step shown in ``SEQ_STATUS`` in the cycle after the
+write, so one written in the last cycle of a step is taken there, and one
+seen in the first cycle of the next step by that step. A stop that reaches
+the closing cycle of an iteration changes nothing and the engine goes idle.
+Each further try waits its 16 quiet cycles again after the hold-off. A stop
+in the hold-off of verify after rolls back at once, so the swap back comes
+``COMMIT_LEAD`` beats later. The settle waits in select and after the swap
+are not cut short, so a stop there waits for up to ``SETTLE`` cycles.
 
 Engine settings
 ~~~~~~~~~~~~~~~

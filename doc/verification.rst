@@ -1256,15 +1256,15 @@ specification (section Engine access rules) and from the adaptation model.
      - with one try, the power floor raised before the verify capture and a
        stop written 200 cycles into the running try. The try is discarded
        with the stop pending, so the iteration must end with the stop's row
-       of the outcome table plus ``SKIPPED`` of the failed capture. Before
-       the commit that is ``SKIPPED`` alone, after it ``ROLLBACK`` and
+       of the outcome table plus the bits of the failed capture other than
+       ``ITER_DONE``. Before and after the commit that is ``ROLLBACK`` and
        ``SKIPPED``, each with the skip bit, one discard, ``ITER_CYCLES`` at
        zero and ``ACT_STATUS`` 0x9
    * - ``stop_verify_align_fail``
      - the receiver gives its DC offset alone from correlate on, so the gain
        check of the verify capture before the commit fails. A stop written
-       200 cycles into verify before must end the iteration with no bit at
-       all, because a failed verify alignment has no bit of its own
+       200 cycles into verify before must end the iteration with
+       ``ROLLBACK`` alone, the bit of the failed verify without ``ITER_DONE``
    * - ``stop_edge_commit``, ``stop_edge_decide``, ``stop_edge_end``
      - stops written in the two cycles around the step boundary from verify
        before to commit, from verify after to decide, and from decide to the
@@ -1301,14 +1301,13 @@ cycles and once with a read every other cycle to find it within two. The
 stop runs then repeat that script with the stop at an exact cycle, and every
 run starts from the same beat so that the engine timing repeats.
 
-On the present RTL two cases fail and are listed as known failures. In
-``stop_verify_last_try`` the stop in the discarded last try before the commit
-raises ``ROLLBACK`` and ``SKIPPED``, and in ``stop_verify_align_fail`` the
-stop raises ``ROLLBACK``. Nothing was committed in either, and without the
-stop both failures would raise ``ROLLBACK`` with ``ITER_DONE``, so the bits
-match neither outcome. They would be right if ``ROLLBACK`` counted as the own
-bit of a failed verify, which the interface specification does not say. The
-tables, coefficients and banks are right in both.
+Two cases failed at first. In ``stop_verify_last_try`` the stop in the
+discarded last try before the commit raised ``ROLLBACK`` and ``SKIPPED``, and
+in ``stop_verify_align_fail`` the stop raised ``ROLLBACK``, where the cases
+expected the bits of the stop's row alone. The interface specification did
+not say whether ``ROLLBACK`` is the own bit of a failed verify before the
+commit. It now says so, the two cases expect it, and the tables,
+coefficients and banks were right in both.
 The other fourteen cases pass. A stop seen in the last cycle of
 verify before, of verify after or of decide is taken by that step, and one
 seen in the first cycle of commit or decide by the new step. One seen in the

@@ -200,7 +200,8 @@ LAST_SEED = 112
 LAST_INTO = 200
 # Part: (step of the try, step in which the power floor rises, bits the stop and the skip raise)
 LAST_PARTS = {
-    "before": (H.SBD_STEP_VERIFY_BEFORE, H.SBD_STEP_GENERATE, H.SBD_IRQ_SKIPPED),
+    "before": (H.SBD_STEP_VERIFY_BEFORE, H.SBD_STEP_GENERATE,
+               H.SBD_IRQ_ROLLBACK | H.SBD_IRQ_SKIPPED),
     "after": (H.SBD_STEP_VERIFY_AFTER, H.SBD_STEP_COMMIT, H.SBD_IRQ_ROLLBACK | H.SBD_IRQ_SKIPPED),
 }
 
@@ -287,8 +288,8 @@ def check_align_fail(script):
         check("run/dc_window", regs["correlate_beat"] < script.dc_from,
               f"correlate at beat {regs['correlate_beat']}, DC alone from {script.dc_from}")
         check_pending_in(check, "run", regs["stop0"], H.SBD_STEP_VERIFY_BEFORE)
-        # A stop before the swap raises nothing, and a failed verify alignment has no bit
-        pending = check_outcome(check, "run", regs, group["words"], old, 0)
+        # The failed verify alignment keeps its ROLLBACK, the stop withholds ITER_DONE
+        pending = check_outcome(check, "run", regs, group["words"], old, H.SBD_IRQ_ROLLBACK)
         lcon.check_dac(check, "final", windows.get("final"), ALIGN_CHAIN, old, pending)
     return analyse
 

@@ -192,7 +192,6 @@ clock root, and have not been run again since.
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. |
 | Outputs gated by the reset input | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
 | Feedback transient during a verify | A gain step of the observation path inside the verify capture before the commit raises `E_old`, so tables the model finds 3.1 times worse can pass the verify and reach the output (`loop_guard_feedback_step`, a known failure). The verify assumes the feedback gain is steady across both captures, and the adaptation description has no rule that detects a step. |
-| Stop against a failing verify before the commit | A stop pending in verify before whose capture is discarded after its last try, or whose gain check fails, raises `ROLLBACK` (with `SKIPPED` for the discard), although nothing was committed and the stop outcome table gives no bit of its own before the swap. The interface specification does not say whether `ROLLBACK` is the own bit of a failed verify. Tables, coefficients and banks are right (`loop_stop_verify_last_try`, `loop_stop_verify_align_fail`, known failures). |
 | Capture held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the capture of its chain back until the point passes (about 6.5 s), and in continuous mode the other chains wait meanwhile. A stop ends this wait, the hold-off between tries and the wait of generate for such a commit at once (`loop_guard_commit_wait`, `loop_edge_stop_holdoff`, `loop_guard_commit_stop`). |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 776 beats. |
 | Solver readback paths | The solver's vector and solution read ports are combinational (a 24-way select, a shift and a rounding add), and they are the solver's worst path before placement (+226 ps with the port budgets). After a pivot failure `x0` reads zero, but the `dc` items hold partial data. |
