@@ -185,7 +185,7 @@ clock root, and have not been run again since.
 | Rollbacks after convergence | In `loop_adapt`, 7 of the 12 iterations after the first round are rolled back, even with the verify margin raised to 0.848 from the measured spread. The cause is the refinement, not the spread: it converges to the unloaded least-squares solution, which has very large components along the near-null directions of the Gram matrix, so coefficients reach the 18-bit limit and the new tables are 31 to 57 times worse in the model (`verify_refined_tables`). The rollbacks are therefore right, and the tables in use stay good, but the later iterations gain nothing. The check `kept_after_convergence` is reported as a known failing check inside `loop_adapt`. A fix (refining the loaded system, or limiting the update) changes the agreed refinement. |
 | Verify spread on a chain with index shift 1 | With unchanged tables, 1.8 % of verify pairs on that chain exceed the margin. Three standard deviations would need a margin of 1.40, and the register holds values below 1.0. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
-| Full-block synthesis | Not finished after two attempts. With the slang front end the flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. With Yosys's own Verilog front end (`make synth SYN_TOP=sbd_dpd SYNTH_HDL_FRONTEND=`) each module is mapped once, but the CFR cancellation reached ABC with its generators flattened into about 687,000 gates, and the run was stopped after 110 minutes at the seventh of about 120 modules. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
+| Full-block synthesis | Not finished after two attempts. With the slang front end the flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. With Yosys's own Verilog front end (`make synth SYN_TOP=sbd_dpd SYNTH_HDL_FRONTEND=`) each module is mapped once, but the CFR cancellation reached ABC as one module of about 687,000 gates, and the run was stopped after 110 minutes at the seventh of about 120 modules. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
 | Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so 28 of the 59 units have not been laid out with the present RTL and SDC: `cordic`, `solver_mac`, `corr_lane`, `rsqrt`, `solver_vec`, `corr_sums`, `align_taps`, `reader`, `corr_basis`, `cfr_gen`, `coef_store`, `act_lane`, `cfr_peak`, `cfr_pulse`, `align_sums`, `align_gain`, `align_result`, `xcorr`, `corr_operands`, `corr_rotate`, `pass_core`, `pass_scale`, `pass_mul`, `pass_sum`, `solver_cache`, `act_bank`, `act_history` and `act_output`. Each was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner. Four of them passed layout with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile): `solver_route` and `engine_select` first stopped in pin placement at the default utilization. `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
 | Synthesis figures from before the layout split | The chain, solver and engine figures above were measured before the large modules were split into sub-modules for layout, and before the taps of each actuator were carried with the beat (144 more flops per chain) and the verify, shadow-bank and alignment rules gained their few gates. These three have not been synthesized again. |
 | Formal depth | The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
