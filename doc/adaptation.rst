@@ -293,6 +293,15 @@ its own stage, so it takes 40 cycles. The unit bench
 360-cycle correlator, of which about 200 are the passes and most of the rest
 are the substitutions.
 
+The first step also forms ``r = b - A·x0`` with a correlator request of its
+own and writes it with a length and an update pass, which is why it takes
+about 620 cycles longer than the others on the closed-loop bench (1,809
+cycles a step). Every step but the last ends with the substitutions and
+``r^H·z`` of its new residual, and the early exit is tested there, so an
+exit never leaves partway through a step. An exit after ``k`` steps gives
+the solution of ``REFINE = k``, but solve takes about 1,280 cycles longer,
+because the last step by ``REFINE`` skips those substitutions.
+
 Note that the Gram matrix of a real capture can be far worse conditioned
 than 1e6 (about 2e9 unscaled on the bench PA with the reset tap set). The
 loaded first solve is then a regularised solution, and the refinement moves

@@ -679,29 +679,45 @@ except where the table names a single cycle in which the value is taken.
      - at the start of correlate, which the refinement in solve reuses, and
        at the start of the correlator pass of each verify step
    * - ``SETTLE``
-     - in the first cycle of select, and after the swap in commit
+     - in the first cycle of select, and in the cycle after the first one in
+       which ``ACT_STATUS[1]`` of the chain reads clear after the swap of
+       commit (cycle ``n + 5`` for a swap in beat ``n``)
    * - ``RETRY``
      - the tries at the start of each capture step (capture, verify before
        and verify after), the hold-off at the start of each hold-off
    * - ``CLIP_MAX``
-     - at every beat of a capture try
+     - at every beat of a capture try, against the count of clipped samples
+       up to and including that beat. The first beat whose count exceeds
+       ``CLIP_MAX`` discards the try, and raising the value later does not
+       save it
    * - ``LOW_POWER``
      - once, at the end of each capture try
    * - ``ALIGN_RATIO``
      - in the delay search of align
    * - ``LOADING``
      - in the first cycle of solve, and held for the whole solve
-   * - ``REFINE``, ``REFINE_THRESHOLD``
-     - during solve, after the first substitutions
+   * - ``REFINE``
+     - in solve, once at the end of the first substitutions, where zero
+       skips the refinement, and then once in every refinement step, where
+       the step whose number equals ``REFINE`` is the last. The step count
+       has 5 bits, so a value at or below the number of steps already done
+       is met only when the count wraps, up to 32 steps later
+   * - ``REFINE_THRESHOLD``
+     - in solve, at the end of every refinement step except the last, after
+       the new residual has been through the substitutions. An early exit
+       leaves there, never partway through a step
    * - ``MU``
      - at the end of solve, in the damped update
    * - ``GAIN_LIMIT``
      - in generate and initialise, and refused while the chain is owned
    * - ``VERIFY_MARGIN``
-     - during the compare in decide
+     - in the 2nd, 12th, 22nd and 32nd cycles of decide, counting the first
+       cycle in which ``SEQ_STATUS`` reads decide as the 1st. A write at or
+       before the 1st cycle is used and one from the 32nd on is not
    * - ``COMMIT_LEAD``
-     - in the cycle in which a swap is requested, in commit, decide or
-       initialise
+     - in the cycle before the engine requests a swap, in commit, decide or
+       initialise. The swap of commit is requested in the second cycle of
+       commit, so the lead is taken in the first
 
 For example, ``MU`` written in correlate applies to the update of the same
 iteration, and ``MU`` written in generate applies from the next one.

@@ -843,7 +843,10 @@ counter are read in turn, each is seen every four cycles.
        after it changes nothing. ``LOW_POWER`` raised in the middle of the
        first try discards it and lowered in the hold-off lets the second
        pass. ``CLIP_MAX`` lowered in select discards a try with 18 rail
-       samples and raised in the hold-off keeps the next one. The last
+       samples and raised in the hold-off keeps the next one. In single tries
+       with ``CLIP_MAX`` at 17, raising it to 18 64 cycles before the rail
+       burst at the receiver keeps the try, and raising it 64 cycles after
+       the burst, while the try still runs, leaves it discarded. The last
        discard and ``SKIPPED`` are visible in the first cycle that reads
        step 0 after the capture
    * - ``settings_align``
@@ -861,11 +864,15 @@ counter are read in turn, each is seen every four cycles.
        (before the first substitutions end) both set the number of
        refinement steps, seen in the length of solve, and
        ``REFINE_THRESHOLD`` at its largest written in correlate ends the
-       refinement early. We measured 1,809 cycles a step, and the first step
-       costs about 620 more
+       refinement after one whole step. We measured 1,809 cycles a step, the
+       first step costs 620 more (within 32), and the exit 1,280 more than
+       the same steps by ``REFINE`` (within 32). ``REFINE`` lowered from 6
+       to 1 10,000 cycles into solve runs 33 steps, judged to half a step
    * - ``settings_commit``
-     - ``COMMIT_LEAD`` of 40 and ``SETTLE`` of 900 written in verify before
-       are used by the engine swap and by the wait after it. A lead of 250
+     - ``COMMIT_LEAD`` of 40 written in verify before is used by the engine
+       swap. ``SETTLE`` of 900 written at the start of commit, before
+       ``ACT_STATUS[1]`` clears, is used by the wait after the swap, and 300
+       written about 90 cycles after it clears is not. A lead of 250
        written in commit, after the request, is used by the swap back in
        decide, after a verify capture below ``LOW_POWER``. ``ITER_DONE`` and
        ``ROLLBACK`` are visible in the first cycle that reads busy clear
@@ -875,7 +882,8 @@ counter are read in turn, each is seen every four cycles.
        NumPy loop model (``loop_verify.py``) puts the ratio of the verify
        errors between 1.16 and 1.89 for any pair of windows. ``VERIFY_MARGIN``
        of 0 written in verify after over 0xFFFF rolls the tables back, and
-       0xFFFF written over 0 keeps them
+       0xFFFF written over 0 keeps them. 0xFFFF written over 0 at least 35
+       cycles into decide, after the last read, still rolls back
 
 ``settings_solve`` failed at first. With ``LOADING`` at 200 before the
 start and 2 written at the start of solve, ``x0`` matched neither loading
@@ -890,12 +898,16 @@ Some rows can only be checked in part. The lane rotation has no effect at
 the ports by design, so only the absence of damage from a change during a
 pass is checked. The end of a try that is followed by a hold-off is not
 visible, because the hold-off keeps the capture step, so the discard of such
-a try is judged by the intervals only. The cycle in commit at which the
-swap is requested, the cycles of the compare in decide and the point in
-solve at which ``REFINE`` is read are not visible either, so a write close
-to them is not checked. A write of ``CLIP_MAX``, ``REFINE`` or
-``VERIFY_MARGIN`` while the step that reads it runs may use either value,
-and the cases avoid that window. Late commits held by a capture are checked
+a try is judged by the intervals only. The bench resolves the read points of the table
+only in part. ``SETTLE`` after the swap is bracketed by writes about 35
+cycles before and 90 after the pending flag clears, and ``CLIP_MAX`` by
+writes 64 cycles either side of the rail burst. For ``VERIFY_MARGIN`` only
+the side after the 32nd cycle of decide is checked, because the first
+cycle of decide is known to one poll only after it has passed, so no write
+can be placed just before it. The cycle in commit at which the swap is
+requested and the cycles in solve at which ``REFINE`` and
+``REFINE_THRESHOLD`` are read are not visible, so those rows are judged by
+the number of steps alone. Late commits held by a capture are checked
 in ``edge_held_commit``, and ``GAIN_LIMIT`` in ``engine_access_rules`` and
 ``guard_gain_limit_zero``.
 

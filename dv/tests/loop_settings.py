@@ -225,6 +225,12 @@ RAIL_CYCLES = 6
 RAIL_EVERY = 4000
 CLIP_HOLDOFF = 1000
 POWER_IN_TRY = 1500
+# One try each, CLIP_MAX raised from 17 to 18 this many cycles from the first rail
+# sample at the receiver: after the burst (the try stays discarded) and before it
+CLIP_MARGIN = 64
+CLIP_RAISES = (("clip_after", 9, RAIL_CYCLES + CLIP_MARGIN, 1),
+               ("clip_before", 10, -CLIP_MARGIN, 0))
+CLIP_RAIL_FROM = 200
 
 
 def aligned_start(script, tag, beat):
@@ -331,8 +337,30 @@ def capture_script():
     script.write(H.SBD_REG_SEQ_CMD, STOP)
     wait_idle(script, tag)
     end_reads(script, tag)
+
+    # CLIP_MAX raised just after and just before the rail burst of a single try
+    clip_start = start
+    script.rails = {}
+    for tag, period, from_rail, discards in CLIP_RAISES:
+        script.write(H.SBD_REG_CLIP_MAX, 3 * RAIL_CYCLES - 1)
+        script.write(H.SBD_REG_RETRY, retry_word(1, CLIP_HOLDOFF))
+        start, offset = aligned_start(script, tag, period * loop.PERIOD)
+        script.starts[tag] = start
+        bursts = -(-(start + CLIP_RAIL_FROM - clip_start - RAIL_AT) // RAIL_EVERY)
+        rail = clip_start + RAIL_AT + bursts * RAIL_EVERY
+        script.rails[tag] = rail
+        script.at(rail + from_rail - offset)
+        script.write(H.SBD_REG_CLIP_MAX, 3 * RAIL_CYCLES)
+        script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "raised_in"))
+        script.read(H.SBD_REG_DISCARD_CLIP, label=(tag, "raised_count"))
+        if not discards:
+            wait_step(script, tag, "align", H.SBD_STEP_ALIGN, 4 * lc.CAPTURE_BEATS)
+            script.write(H.SBD_REG_SEQ_CMD, STOP)
+        wait_idle(script, tag)
+        end_reads(script, tag)
     script.write(H.SBD_REG_CLIP_MAX, H.SBD_RST_CLIP_MAX)
-    script.plusargs = [f"+orx_rail_start={start + RAIL_AT}", f"+orx_rail_cycles={RAIL_CYCLES}",
+    script.write(H.SBD_REG_RETRY, H.SBD_RST_RETRY)
+    script.plusargs = [f"+orx_rail_start={clip_start + RAIL_AT}", f"+orx_rail_cycles={RAIL_CYCLES}",
                        f"+orx_rail_every={RAIL_EVERY}"]
     return script
 
@@ -362,7 +390,29 @@ def check_capture(script):
             li.check_discards(check, tag, regs, {name: 1})
             got = bits(regs)
             check(f"{tag}/no_event", got == 0, li.names(got))
+        check_clip_raises(script, groups, check)
     return analyse
+
+
+def check_clip_raises(script, groups, check):
+    for tag, period, from_rail, discards in CLIP_RAISES:
+        regs = groups[tag]["regs"]
+        rail = script.rails[tag] - script.starts[tag]
+        # The burst must lie inside the try, which is select, the quiet wait and the capture
+        check(f"{tag}/rail_in_try", CLIP_RAIL_FROM <= rail
+              and rail + RAIL_CYCLES + CLIP_MARGIN < lc.CAPTURE_BEATS,
+              f"rail burst {rail} cycles after the start")
+        check(f"{tag}/raised_in_try", regs["raised_in"] & STEP == H.SBD_STEP_CAPTURE
+              and regs["raised_count"] == 0, f"SEQ_STATUS {regs['raised_in']:08x}, "
+              f"{regs['raised_count']} clip discards when raised")
+        li.check_discards(check, tag, regs, {"clip": 1} if discards else {})
+        want = H.SBD_IRQ_SKIPPED if discards else 0
+        check(f"{tag}/outcome", bits(regs) == want,
+              f"got {li.names(bits(regs))}, want {li.names(want)} with CLIP_MAX raised "
+              f"{from_rail:+d} cycles from the rail burst")
+        if not discards:
+            check(f"{tag}/reached_align", regs["align"] & STEP == H.SBD_STEP_ALIGN,
+                  f"SEQ_STATUS {regs['align']:08x}")
 
 
 def check_tries(script, groups, check, folder):
@@ -532,6 +582,13 @@ SOLVE_RUNS = (("plain", (2, 0), None, None, (0, None)),
               ("correlate", (2, 0), (LOADING_HIGH, 3), None, (0, None)),
               ("solve", (LOADING_HIGH, 3), None, (2, 6), (0, None)),
               ("threshold", (2, 6), None, None, (0, MAX32)))
+# REFINE lowered to 1 in the middle of solve, after the second step and before the sixth.
+# The 5-bit step count meets 1 again only at step 33.
+WRAP_START, WRAP_VALUE, WRAP_AT, WRAP_STEPS = 6, 1, 10000, 33
+# Extra cycles of the first refinement step, and of an exit by REFINE_THRESHOLD
+# over the same number of steps by REFINE (adaptation description, section Solve)
+FIRST_STEP_EXTRA = 620
+EXIT_EXTRA = 1280
 
 
 def solve_stimulus(chain):
@@ -582,6 +639,24 @@ def solve_script():
         if tag in ("correlate", "solve"):
             lc.read_memory(script, SOLVE_CHAIN, H.SBD_MEM_ACC, 6 * lc.ACC_ITEMS, tag)
             lc.read_memory(script, SOLVE_CHAIN, H.SBD_MEM_SOLUTION, 2 * lc.SOLUTION_ITEMS, tag)
+
+    # REFINE lowered below the steps already done runs on until the count wraps
+    tag = "wrap"
+    script.write(H.SBD_REG_LOADING, 2)
+    script.write(H.SBD_REG_REFINE, WRAP_START)
+    script.write(H.SBD_REG_REFINE_THRESHOLD, 0)
+    script.write(H.SBD_REG_SEQ_CTRL, single_ctrl(SOLVE_CHAIN))
+    script.write(H.SBD_REG_SEQ_CMD, START)
+    wait_step(script, tag, "solve", H.SBD_STEP_SOLVE)
+    script.at(script.cycle + WRAP_AT)
+    script.write(H.SBD_REG_REFINE, WRAP_VALUE)
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "after_write"))
+    wait_step(script, tag, "generate", H.SBD_STEP_GENERATE)
+    script.write(H.SBD_REG_SEQ_CMD, STOP)
+    wait_idle(script, tag)
+    end_reads(script, tag)
+    script.write(H.SBD_REG_REFINE, H.SBD_RST_REFINE)
+    script.write(H.SBD_REG_LOADING, H.SBD_RST_LOADING)
     return script
 
 
@@ -637,9 +712,30 @@ def check_solve(script):
               and 3 * step - 2 * POLL <= three - plain <= 3.5 * step + 2 * POLL,
               f"solve {plain}, {three} and {six} cycles for 0, 3 and 6 steps, "
               f"{step:.0f} cycles a step")
-        steps = (lengths["threshold"] - plain) / step if step > 0 else -1
-        check("refine/threshold_exits_early", 0 < steps < 5.5,
-              f"{steps:.2f} steps with REFINE_THRESHOLD written in correlate")
+        check("refine/first_step_extra", abs(three - plain - 3 * step - FIRST_STEP_EXTRA)
+              <= 2 * POLL, f"first step {three - plain - 2 * step:.0f} cycles, "
+              f"{step:.0f} a step")
+
+        # An exit is tested after the substitutions of the new residual, never partway
+        steps = (lengths["threshold"] - plain - FIRST_STEP_EXTRA - EXIT_EXTRA) / step \
+            if step > 0 else -1
+        whole = round(steps)
+        check("refine/threshold_exits_early", 1 <= whole < 6
+              and abs(steps - whole) * step <= 2 * POLL,
+              f"{steps:.3f} steps with REFINE_THRESHOLD written in correlate, counting "
+              f"{FIRST_STEP_EXTRA} for the first and {EXIT_EXTRA} for the exit")
+
+        group = groups["wrap"]
+        check("wrap/no_event", bits(group["regs"]) == 0, li.names(bits(group["regs"])))
+        check("wrap/written_in_solve", group["regs"]["after_write"] & STEP == H.SBD_STEP_SOLVE,
+              f"SEQ_STATUS {group['regs']['after_write']:08x}")
+        length = group["cycles"]["generate"] - group["cycles"]["solve"]
+        steps = (length - plain - FIRST_STEP_EXTRA) / step if step > 0 else -1
+        # The step length is known to about 11 cycles from the polls, so 33 steps are
+        # known to about a third of a step
+        check("wrap/steps", abs(steps - WRAP_STEPS) < 0.5,
+              f"solve {length} cycles, {steps:.3f} steps with REFINE {WRAP_VALUE} written "
+              f"{WRAP_AT} cycles into solve over {WRAP_START}")
 
         # The first solution follows the loading read at the start of solve
         for tag, loading, other in (("correlate", LOADING_HIGH, 2), ("solve", LOADING_HIGH, 2)):
@@ -663,7 +759,11 @@ def check_solve(script):
 COMMIT_CHAIN = 3
 COMMIT_SEED = 94
 LEADS = (100, 40, 250)
-COMMIT_SETTLE = 900
+# SETTLE written in verify before, at the start of commit before the pending flag
+# clears, and after it clears; the middle one is used
+SETTLES = (600, 900, 300)
+COMMIT_SETTLE = SETTLES[1]
+SETTLE_LATE_AT = 120
 COMMIT_TRACE = 1400
 DECIDE_TRACE = 600
 # Cycles between the wait that sees a step and a swap or a step change, beyond the setting
@@ -684,16 +784,21 @@ def commit_script():
     script.write(H.SBD_REG_SEQ_CTRL, single_ctrl(chain))
     script.write(H.SBD_REG_SEQ_CMD, START)
 
-    # Lead and settle written in verify before are used by the swap of commit
+    # Lead written in verify before is used by the swap of commit
     wait_step(script, tag, "verify_before", H.SBD_STEP_VERIFY_BEFORE)
     script.write(H.SBD_REG_COMMIT_LEAD, LEADS[1])
-    script.write(H.SBD_REG_SETTLE, COMMIT_SETTLE)
+    script.write(H.SBD_REG_SETTLE, SETTLES[0])
 
-    # Lead written in commit after the request is used by the swap back of decide
+    # Settle written before the pending flag of the swap clears is used, and the one
+    # written after it is not. Lead written after the request is used by the swap back.
     wait_step(script, tag, "commit", H.SBD_STEP_COMMIT)
+    script.write(H.SBD_REG_SETTLE, SETTLES[1])
     script.write(H.SBD_REG_COMMIT_LEAD, LEADS[2])
     script.write(H.SBD_REG_LOW_POWER, MAX32)
-    trace(script, "commit_trace", COMMIT_TRACE, (H.SBD_REG_SEQ_STATUS, status))
+    trace(script, "commit_trace", SETTLE_LATE_AT, (H.SBD_REG_SEQ_STATUS, status))
+    script.write(H.SBD_REG_SETTLE, SETTLES[2])
+    trace(script, "commit_trace_b", COMMIT_TRACE - SETTLE_LATE_AT,
+          (H.SBD_REG_SEQ_STATUS, status))
     wait_step(script, tag, "decide", H.SBD_STEP_DECIDE)
     trace(script, "decide_trace", DECIDE_TRACE)
     wait_idle(script, tag)
@@ -723,8 +828,24 @@ def check_commit(script):
 
         # Swap of commit, then verify after once SETTLE has passed
         seen = cycles["commit"] - 1
-        steps = traced(groups["commit_trace"], 2, 0)
-        banks = traced(groups["commit_trace"], 2, 1)
+        steps, banks = [], []
+        for part in ("commit_trace", "commit_trace_b"):
+            steps += traced(groups[part], 2, 0)
+            banks += traced(groups[part], 2, 1)
+        pending = H.SBD_ACT_STATUS_PENDING
+        first_bank = traced(groups["commit_trace"], 2, 1)[0]
+        last_bank = traced(groups["commit_trace"], 2, 1)[-1]
+        late_write = traced(groups["commit_trace_b"], 2, 0)[0][0] - 1
+        check("commit/settle_write_before_clear", first_bank[1] & pending,
+              f"ACT_STATUS {first_bank[1]:x} in cycle {first_bank[0]}, after the SETTLE write")
+        check("commit/settle_write_after_clear", not last_bank[1] & pending
+              and (last_bank[1] ^ regs["before"]) & bank,
+              f"ACT_STATUS {last_bank[1]:x} in cycle {last_bank[0]}, SETTLE written at "
+              f"{late_write}")
+        clear = first_change(banks, lambda value: not value & pending
+                             and (value ^ regs["before"]) & bank)
+        print(f"  info commit: pending clear between cycles {clear}, SETTLE {SETTLES[2]} "
+              f"written at {late_write}")
         swap = first_change(banks, lambda value: (value ^ regs["before"]) & bank)
         verify = first_change(steps, lambda value: value & STEP == H.SBD_STEP_VERIFY_AFTER)
         if swap is None or verify is None:
@@ -735,10 +856,10 @@ def check_commit(script):
                   and delay <= LEADS[1] + POLL + LATENCY,
                   f"bank changed by {delay} cycles after commit was seen, leads {LEADS}")
             settle = verify[1] - swap[0]
-            check("commit/settle_from_verify_before", COMMIT_SETTLE <= settle + 4
+            check("commit/settle_at_pending_clear", COMMIT_SETTLE <= settle + 4
                   and settle <= COMMIT_SETTLE + LATENCY,
-                  f"verify after {settle} cycles after the swap, SETTLE {COMMIT_SETTLE} "
-                  f"written in verify before, {H.SBD_RST_SETTLE} at the start")
+                  f"verify after {settle} cycles after the swap, SETTLE {SETTLES} written in "
+                  f"verify before, before and after the pending flag cleared")
 
         # Swap back of decide, then the end of the iteration with ITER_DONE and ROLLBACK
         reads = traced(groups["decide_trace"])
@@ -766,7 +887,12 @@ MARGIN_SEED = 95
 # of 0xFFFF keeps the tables.
 MARGIN_TERM = -2800
 MARGIN_NOISE = "+orx_noise_dbfs=-20"
-MARGIN_RUNS = (("to_zero", 0xFFFF, 0, True), ("to_max", 0, 0xFFFF, False))
+# (tag, margin at the start, margin written, step it is written in, cycles after the wait, rolled)
+# A rollback leaves the tables as they were, so both rolling runs come before the one
+# that keeps the new tables.
+MARGIN_RUNS = (("to_zero", 0xFFFF, 0, H.SBD_STEP_VERIFY_AFTER, 0, True),
+               ("decide_late", 0, 0xFFFF, H.SBD_STEP_DECIDE, 32, True),
+               ("to_max", 0, 0xFFFF, H.SBD_STEP_VERIFY_AFTER, 0, False))
 
 
 def margin_coefficients():
@@ -788,13 +914,15 @@ def margin_script():
     script.write(H.SBD_REG_MU, 0)
     script.write(H.SBD_REG_CLIP_MAX, 0xFFFF)
     script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
-    for tag, first, written, rolled in MARGIN_RUNS:
+    for tag, first, written, step, delay, rolled in MARGIN_RUNS:
         script.write(H.SBD_REG_IRQ_STATUS, MAX32)
         script.write(H.SBD_REG_VERIFY_MARGIN, first)
         script.write(H.SBD_REG_SEQ_CTRL, single_ctrl(chain))
         script.write(H.SBD_REG_SEQ_CMD, START)
-        wait_step(script, tag, "verify_after", H.SBD_STEP_VERIFY_AFTER)
+        wait_step(script, tag, "written_in", step)
+        script.at(script.cycle + delay)
         script.write(H.SBD_REG_VERIFY_MARGIN, written)
+        script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "after_write"))
         wait_idle(script, tag)
         end_reads(script, tag)
         script.read(H.SBD_CHAIN_REG(chain, H.SBD_REG_ACT_STATUS), label=(tag, "act_status"))
@@ -807,12 +935,19 @@ def margin_script():
 
 def check_margin(script):
     def analyse(groups, check, folder):
-        for tag, first, written, rolled in MARGIN_RUNS:
-            regs = groups[tag]["regs"]
+        for tag, first, written, step, delay, rolled in MARGIN_RUNS:
+            regs, cycles = groups[tag]["regs"], groups[tag]["cycles"]
+            # The wait reads the step no earlier than its first cycle, so the write
+            # is at least delay + 2 cycles into it
+            written_at = cycles["after_write"] - 2
+            check(f"{tag}/write_placed", regs["after_write"] & STEP == step
+                  and written_at - (cycles["written_in"] - 1) >= delay + 1,
+                  f"SEQ_STATUS {regs['after_write']:08x} after the write in cycle {written_at}, "
+                  f"step seen in cycle {cycles['written_in'] - 1}")
             want = H.SBD_IRQ_ITER_DONE | (H.SBD_IRQ_ROLLBACK if rolled else 0)
             check(f"{tag}/outcome", bits(regs) == want,
                   f"got {li.names(bits(regs))}, want {li.names(want)} with VERIFY_MARGIN "
-                  f"{written:#x} written in verify after over {first:#x}")
+                  f"{written:#x} written in step {step} over {first:#x}")
             li.check_discards(check, tag, regs, {})
     return analyse
 
