@@ -898,10 +898,10 @@ Some rows can only be checked in part. The lane rotation has no effect at
 the ports by design, so only the absence of damage from a change during a
 pass is checked. The end of a try that is followed by a hold-off is not
 visible, because the hold-off keeps the capture step, so the discard of such
-a try is judged by the intervals only. The bench resolves the read points of the table
-only in part. ``SETTLE`` after the swap is bracketed by writes about 35
-cycles before and 90 after the pending flag clears, and ``CLIP_MAX`` by
-writes 64 cycles either side of the rail burst. For ``VERIFY_MARGIN`` only
+a try is judged by the intervals only. The bench resolves the read points
+of the table only in part. ``SETTLE`` after the swap is bracketed by writes
+about 35 cycles before and 90 after the pending flag clears, and
+``CLIP_MAX`` by writes 64 cycles either side of the rail burst. For ``VERIFY_MARGIN`` only
 the side after the 32nd cycle of decide is checked, because the first
 cycle of decide is known to one poll only after it has passed, so no write
 can be placed just before it. The cycle in commit at which the swap is
