@@ -699,9 +699,9 @@ except where the table names a single cycle in which the value is taken.
    * - ``REFINE``
      - in solve, once at the end of the first substitutions, where zero
        skips the refinement, and then once in every refinement step, where
-       the step whose number equals ``REFINE`` is the last. The step count
-       has 5 bits, so a value at or below the number of steps already done
-       is met only when the count wraps, up to 32 steps later
+       the first step whose number is at least ``REFINE`` is the last. A
+       value at or below the number of steps already done therefore ends
+       the refinement with the step in progress or the next one
    * - ``REFINE_THRESHOLD``
      - in solve, at the end of every refinement step except the last, after
        the new residual has been through the substitutions. An early exit

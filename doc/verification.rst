@@ -867,7 +867,10 @@ counter are read in turn, each is seen every four cycles.
        refinement after one whole step. We measured 1,809 cycles a step, the
        first step costs 620 more (within 32), and the exit 1,280 more than
        the same steps by ``REFINE`` (within 32). ``REFINE`` lowered from 6
-       to 1 10,000 cycles into solve runs 33 steps, judged to half a step
+       to 1 10,000 cycles into solve ends the refinement with the step in
+       progress or the next one, judged to half a step. It first ran 33
+       steps, because the last step was found by equality on a 5-bit count,
+       and the solver now compares with at least
    * - ``settings_commit``
      - ``COMMIT_LEAD`` of 40 written in verify before is used by the engine
        swap. ``SETTLE`` of 900 written at the start of commit, before

@@ -429,7 +429,7 @@ module sbd_solver_refine_ctrl #(
           alpha_m_reg <= mul_m;
           alpha_e_reg <= mul_e;
           step_reg    <= step_reg + 1'b1;
-          last_reg    <= step_reg + 1'b1 == steps;
+          last_reg    <= step_reg + 1'b1 >= steps;
           begin_pass(P_UPDATE, ST_AFTER_UPDATE);
         end
         ST_AFTER_UPDATE: begin

@@ -582,9 +582,9 @@ SOLVE_RUNS = (("plain", (2, 0), None, None, (0, None)),
               ("correlate", (2, 0), (LOADING_HIGH, 3), None, (0, None)),
               ("solve", (LOADING_HIGH, 3), None, (2, 6), (0, None)),
               ("threshold", (2, 6), None, None, (0, MAX32)))
-# REFINE lowered to 1 in the middle of solve, after the second step and before the sixth.
-# The 5-bit step count meets 1 again only at step 33.
-WRAP_START, WRAP_VALUE, WRAP_AT, WRAP_STEPS = 6, 1, 10000, 33
+# REFINE lowered to 1 in the middle of solve, after the second step and before the sixth,
+# ends the refinement with the step in progress or the next one
+WRAP_START, WRAP_VALUE, WRAP_AT = 6, 1, 10000
 # Extra cycles of the first refinement step, and of an exit by REFINE_THRESHOLD
 # over the same number of steps by REFINE (adaptation description, section Solve)
 FIRST_STEP_EXTRA = 620
@@ -640,7 +640,7 @@ def solve_script():
             lc.read_memory(script, SOLVE_CHAIN, H.SBD_MEM_ACC, 6 * lc.ACC_ITEMS, tag)
             lc.read_memory(script, SOLVE_CHAIN, H.SBD_MEM_SOLUTION, 2 * lc.SOLUTION_ITEMS, tag)
 
-    # REFINE lowered below the steps already done runs on until the count wraps
+    # REFINE lowered below the steps already done
     tag = "wrap"
     script.write(H.SBD_REG_LOADING, 2)
     script.write(H.SBD_REG_REFINE, WRAP_START)
@@ -731,11 +731,14 @@ def check_solve(script):
               f"SEQ_STATUS {group['regs']['after_write']:08x}")
         length = group["cycles"]["generate"] - group["cycles"]["solve"]
         steps = (length - plain - FIRST_STEP_EXTRA) / step if step > 0 else -1
-        # The step length is known to about 11 cycles from the polls, so 33 steps are
-        # known to about a third of a step
-        check("wrap/steps", abs(steps - WRAP_STEPS) < 0.5,
+        # Steps whole at the write, from the first step's extra length; the step in
+        # progress may read REFINE before or after the write, so it or the next is last
+        into = WRAP_AT - plain - FIRST_STEP_EXTRA
+        done = max(0, int(into // step)) if step > 0 else -1
+        check("wrap/steps", any(abs(steps - last) < 0.5 for last in (done + 1, done + 2))
+              and done + 2 < WRAP_START,
               f"solve {length} cycles, {steps:.3f} steps with REFINE {WRAP_VALUE} written "
-              f"{WRAP_AT} cycles into solve over {WRAP_START}")
+              f"{WRAP_AT} cycles into solve over {WRAP_START}, {done} steps done by then")
 
         # The first solution follows the loading read at the start of solve
         for tag, loading, other in (("correlate", LOADING_HIGH, 2), ("solve", LOADING_HIGH, 2)):
