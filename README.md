@@ -41,7 +41,7 @@ returned a stale word, a diagonal loading written during the load of the
 solver reached only some entries, and a window written after a CFR disable
 reached the block still in the search. All seven are mended, each with its
 case, and the specification now states the outcomes the audits found
-missing, apart from the few read points listed in the known issues. A stop now ends the long waits of an iteration (for a quiet
+missing. A stop now ends the long waits of an iteration (for a quiet
 chain, between capture tries and for a software commit) within three
 cycles. This is not yet release 1.0: the
 layout of the block unit by unit is under way, and the known issues below
@@ -187,7 +187,7 @@ clock root, and have not been run again since.
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
 | Full-block synthesis | Not finished after two attempts. With the slang front end the flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. With Yosys's own Verilog front end (`make synth SYN_TOP=sbd_dpd SYNTH_HDL_FRONTEND=`) each module is mapped once, but the CFR cancellation reached ABC as one module of about 687,000 gates, and the run was stopped after 110 minutes at the seventh of about 120 modules. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
 | Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so 28 of the 59 units have not been laid out with the present RTL and SDC: `cordic`, `solver_mac`, `corr_lane`, `rsqrt`, `solver_vec`, `corr_sums`, `align_taps`, `reader`, `corr_basis`, `cfr_gen`, `coef_store`, `act_lane`, `cfr_peak`, `cfr_pulse`, `align_sums`, `align_gain`, `align_result`, `xcorr`, `corr_operands`, `corr_rotate`, `pass_core`, `pass_scale`, `pass_mul`, `pass_sum`, `solver_cache`, `act_bank`, `act_history` and `act_output`. Each was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner. Four of them passed layout with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile): `solver_route` and `engine_select` first stopped in pin placement at the default utilization. `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
-| Synthesis figures from before the layout split | The chain, solver and engine figures above were measured before the large modules were split into sub-modules for layout, and before the taps of each actuator were carried with the beat (144 more flops per chain) and the verify, shadow-bank and alignment rules gained their few gates. These three have not been synthesized again. |
+| Synthesis figures from before the layout split | The chain, solver and engine figures above were measured before the large modules were split into sub-modules for layout, and before the taps of each actuator were carried with the beat (144 more flops per chain) and the verify, shadow-bank and alignment rules gained their few gates. Later changes add a few flops (the window carried with each CFR block, the loading held through solve, the busy state of the buffer read) and stop paths in the sequencer. These three have not been synthesized again. |
 | Formal depth | The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. |
 | Outputs gated by the reset input | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
