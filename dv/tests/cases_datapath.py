@@ -6,9 +6,10 @@ from cases_directed import (ACT_CTRL, ACT_STATUS, ACT_TAPS, CFR_CTRL, CFR_DROP1,
                             COMMIT_BEAT,
                             DP_LAT, GAIN_UNITY, IRQ_ENABLE, IRQ_STATUS, LANES, NAME_OFS,
                             PULSE_ADDR, PULSE_DATA, TBL_ADDR, TBL_GAIN, TBL_SLOPE, Case,
-                            apb_value, cfr_pulse, cfr_setup, commit, first_bank, load_pulse,
-                            load_tables, reg, require, smooth_tables, spec_actuator, spec_alpha,
-                            spec_isolated, spec_qualified, status_read, word)
+                            apb_value, cfr_pulse, cfr_setup, commit, first_bank,
+                            load_cfr_pulse, load_pulse, load_tables, reg, require, smooth_tables,
+                            spec_actuator, spec_alpha, spec_isolated, spec_qualified, status_read,
+                            word)
 from sbd_model import cfr_stage
 
 # Every index tap 0 to 3 and every data tap, table t in bits [4t+3:4t]
@@ -207,9 +208,7 @@ def gap_events():
     """Values above the bound or saturating in TDD gaps count no residual and no ACT_SAT."""
     case = Case(1800, 33)
     rng = case.rng
-    pulse = cfr_pulse()
-    for k in (0, 2):
-        load_pulse(case, k, pulse)
+    pulse = load_cfr_pulse(case, (0, 2))
 
     # Chain 0: stage 2 with 2.7 times the unit gain, so its pulses overshoot into the gaps
     case.write(reg(0, CFR_THR2), 1000)
@@ -313,9 +312,7 @@ def block_drops(x, T, W):
 def counter_collide():
     """Stage 2 drops and residual samples in the same cycle, clears in that cycle, drop timing."""
     case = Case(1500, 34)
-    pulse = cfr_pulse()
-    for k in range(3):
-        load_pulse(case, k, pulse)
+    load_cfr_pulse(case, range(3))
 
     # Chain 0: both stages at gain 0 on a plateau above the bound with two peaks a block
     T = 8000
@@ -398,9 +395,7 @@ def counter_collide():
 def first_beat_cfr():
     """CFR on from the first cycle after reset, a peak on the first accepted beat, loud history."""
     case = Case(1500, 35)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    pulse = load_cfr_pulse(case)
     case.write(reg(2, CFR_THR1), 9000)
     case.write(reg(2, CFR_CTRL), 0x01)
 
@@ -520,9 +515,7 @@ def bound_change():
 def threshold_range():
     """Thresholds of 0x8000 and above, where T^2 and B^2 need 32 and 34 bits."""
     case = Case(1900, 38)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    pulse = load_cfr_pulse(case)
 
     # chain: (T1 or None, T2), B = T2 + (T2 >> 4) is above full scale on chains 0 and 1
     config = [(None, 0xFFFF), (None, 0xF100), (0x8000, 0x8000), (0xB504, 0xB504)]
@@ -577,9 +570,7 @@ def threshold_range():
 def enable_toggle():
     """Stage enables toggled at the APB rate in dense peaks, each block on its own value."""
     case = Case(1700, 39)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    load_cfr_pulse(case)
     for k in range(CHAINS):
         case.write(reg(k, CFR_THR1), 9000)
         case.write(reg(k, CFR_THR2), 8000)
@@ -672,9 +663,7 @@ def bound_actuator():
 def settings_after_disable():
     """Threshold and gain written 40 cycles after a disable leave the last enabled block alone."""
     case = Case(1500, 41)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    pulse = load_cfr_pulse(case)
     old, new = (10000, GAIN_UNITY), (14000, 12000)
     for k in range(CHAINS):
         case.write(reg(k, CFR_THR1 if k < 2 else CFR_THR2), old[0])
@@ -779,9 +768,7 @@ def taps_in_flight():
 def pulse_alloc_write():
     """A pulse write in the allocation cycle to one of the first taps, which the generator plays."""
     case = Case(2000, 43)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    pulse = load_cfr_pulse(case)
     T, amplitude = 8000, (15000, 12000)
     for k in range(CHAINS):
         case.write(reg(k, CFR_THR1), T)
@@ -857,12 +844,39 @@ def spec_stage_drops(x, T, windows, enabled):
     return drops
 
 
+def read_counters(case, quiet=range(CHAINS)):
+    """Drop and residual counters of every chain at the end, no stage 1 drops on quiet chains."""
+    case.skip_to(case.cycles - 30)
+    for k in range(CHAINS):
+        case.read(reg(k, CFR_DROP1), 0 if k in quiet else None)
+        case.read(reg(k, CFR_DROP2))
+        case.read(reg(k, CFR_RESID))
+
+
+def check_edge_peaks(case, peaks, T, pulse):
+    """Peaks cancelled where they landed and kept elsewhere, no stage 2 drops on chains 2 and 3.
+
+    Needs the counters read by read_counters.
+    """
+    def check(result):
+        for chain, sample, value, landed in peaks:
+            beat, lane = divmod(sample, LANES)
+            out = tuple(int(v) for v in result["dac_data"][beat + DP_LAT, chain, lane])
+            want = spec_isolated(value, T, GAIN_UNITY, pulse[64]) if landed else value
+            require(out == tuple(want), f"chain {chain} peak at beat {beat} lane {lane}: "
+                    f"model {out}, spec {tuple(want)}")
+        end = case.cycles - 30
+        for k in (2, 3):
+            drop2 = apb_value(result, case, end + 6 * k + 2, reg(k, CFR_DROP2))
+            resid = apb_value(result, case, end + 6 * k + 4, reg(k, CFR_RESID))
+            require(drop2 == resid, f"chain {k} stage 2 drops {drop2 - resid}, spec 0")
+    case.checks.append(check)
+
+
 def window_after_disable():
     """Window changed two cycles after both stages are disabled, both on again two cycles later."""
     case = Case(1700, 44)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    load_cfr_pulse(case)
     T1, T2 = 20000, 10000
     big, small = 25000, 15000
 
@@ -945,9 +959,7 @@ def window_in_search():
     the window the block was enabled with.
     """
     case = Case(2000, 45)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    pulse = load_cfr_pulse(case)
     T = 10000
 
     # chain: stage, window before the first change, window after it
@@ -978,25 +990,8 @@ def window_in_search():
         base += 300
     require(case.now + 100 < case.cycles - DP_LAT - 40, "window changes do not fit")
 
-    case.skip_to(case.cycles - 30)
-    for k, (stage, _, _) in enumerate(config):
-        case.read(reg(k, CFR_DROP1), 0)
-        case.read(reg(k, CFR_DROP2))
-        case.read(reg(k, CFR_RESID))
-
-    def check(result):
-        for chain, sample, value, landed in peaks:
-            beat, lane = divmod(sample, LANES)
-            out = tuple(int(v) for v in result["dac_data"][beat + DP_LAT, chain, lane])
-            want = spec_isolated(value, T, GAIN_UNITY, pulse[64]) if landed else value
-            require(out == tuple(want), f"chain {chain} peak at beat {beat}: model {out}, "
-                    f"spec {tuple(want)}")
-        end = case.cycles - 30
-        for k in (2, 3):
-            drop2 = apb_value(result, case, end + 6 * k + 2, reg(k, CFR_DROP2))
-            resid = apb_value(result, case, end + 6 * k + 4, reg(k, CFR_RESID))
-            require(drop2 == resid, f"chain {k} stage 2 drops {drop2 - resid}, spec 0")
-    case.checks.append(check)
+    read_counters(case)
+    check_edge_peaks(case, peaks, T, pulse)
     return case.finish()
 
 
@@ -1038,11 +1033,7 @@ def alpha_extremes():
                 peaks.append((k, sample, value))
     require(2 * (first + 28 * len(groups)) < stop, "peak groups do not fit")
 
-    case.skip_to(case.cycles - 30)
-    for k in range(CHAINS):
-        case.read(reg(k, CFR_DROP1), 0 if k in (0, 3) else None)
-        case.read(reg(k, CFR_DROP2))
-        case.read(reg(k, CFR_RESID))
+    read_counters(case, quiet=(0, 3))
 
     def check(result):
         aI, aQ = spec_alpha(-32768, -32768, 0, 0xFFFF)
@@ -1071,9 +1062,7 @@ def qualify_edges():
     of the last enabled block has one W samples after it, and qualifies only on a tie.
     """
     case = Case(1900, 47)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    pulse = load_cfr_pulse(case)
     T = 10000
 
     # Chain k has window k + 1, stage 1 on chains 0 and 1 and stage 2 on chains 2 and 3
@@ -1112,34 +1101,15 @@ def qualify_edges():
         case.write(reg(k, CFR_CTRL), value, at=cycle)
     require(case.now + 100 < case.cycles - DP_LAT - 40, "enable edges do not fit")
 
-    case.skip_to(case.cycles - 30)
-    for k in range(CHAINS):
-        case.read(reg(k, CFR_DROP1), 0)
-        case.read(reg(k, CFR_DROP2))
-        case.read(reg(k, CFR_RESID))
-
-    def check(result):
-        for chain, sample, value, landed in peaks:
-            beat, lane = divmod(sample, LANES)
-            out = tuple(int(v) for v in result["dac_data"][beat + DP_LAT, chain, lane])
-            want = spec_isolated(value, T, GAIN_UNITY, pulse[64]) if landed else value
-            require(out == tuple(want), f"chain {chain} peak at beat {beat} lane {lane}: "
-                    f"model {out}, spec {tuple(want)}")
-        end = case.cycles - 30
-        for k in (2, 3):
-            drop2 = apb_value(result, case, end + 6 * k + 2, reg(k, CFR_DROP2))
-            resid = apb_value(result, case, end + 6 * k + 4, reg(k, CFR_RESID))
-            require(drop2 == resid, f"chain {k} stage 2 drops {drop2 - resid}, spec 0")
-    case.checks.append(check)
+    read_counters(case)
+    check_edge_peaks(case, peaks, T, pulse)
     return case.finish()
 
 
 def pulse_alloc_both():
     """Both stages allocate in one cycle after a disable, and a pulse write in that cycle."""
     case = Case(2100, 48)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    pulse = load_cfr_pulse(case)
     T1, T2 = 16000, 8000
     first, second = (17000, 6500), (-9000, 7000)
     for k in range(CHAINS):

@@ -275,6 +275,13 @@ def cfr_pulse(twist=0.0):
     return np.stack([np.round(h.real), np.round(h.imag)], axis=1).astype(np.int64)
 
 
+def load_cfr_pulse(case, chains=range(CHAINS)):
+    pulse = cfr_pulse()
+    for chain in chains:
+        load_pulse(case, chain, pulse)
+    return pulse
+
+
 # Reference values taken from the design description
 
 def spec_alpha(I, Q, T, g):
@@ -540,9 +547,7 @@ def bypass_switch():
 def tdd_cfr():
     """TDD gaps through CFR pulses of both stages, and actuator memory across gaps."""
     case = Case(2600, 3)
-    pulse = cfr_pulse()
-    for k in range(3):
-        load_pulse(case, k, pulse)
+    load_cfr_pulse(case, range(3))
     load_tables(case, 3, smooth_tables(case.rng))
     points = [commit(case, 3, 0, ahead=3)[1]]
     case.skip_to(points[0] + 5)
@@ -681,9 +686,7 @@ def drop_pattern(case, chain, first_block, amplitude):
 def drops():
     """More peaks than generators, both stages, with the drop counters matched."""
     case = Case(2100, 5)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    load_cfr_pulse(case)
     config = [(0x01, 12000, None), (0x02, None, 12000), (0x03, 15000, 11000),
               (0x13, 14000, 10000)]
     for k, (ctrl, thr1, thr2) in enumerate(config):
@@ -767,9 +770,7 @@ def window_events(case, chain, first_sample, spacing, T):
 def windows():
     """Windows W = 1 to 4, stage 1 then stage 2, pairs of peaks in every offset."""
     case = Case(2300, 6)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    load_cfr_pulse(case)
     T = 10000
     for k in range(CHAINS):
         cfr_setup(case, k, k << 4 | 1, T, T)
@@ -810,9 +811,7 @@ def windows():
 def overlap():
     """Stage 2 peaks of 1.5 T and 1.2 T seven samples apart, both allocated."""
     case = Case(2000, 7)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    load_cfr_pulse(case)
     thresholds = [16000, 16000, 16000, 12000]
     for k, T in enumerate(thresholds):
         cfr_setup(case, k, 0x02, thr2=T)
@@ -885,9 +884,7 @@ def busy_probe(case, chains, stage, pulse):
 def pulse_busy():
     """Pulse writes refused while CFR is enabled or a generator is busy."""
     case = Case(2300, 8)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    pulse = load_cfr_pulse(case)
     for k in range(CHAINS):
         case.write(reg(k, CFR_THR1), 8000)
         case.write(reg(k, CFR_THR2), 8000)
@@ -991,9 +988,7 @@ def table_traffic():
 def reset_traffic():
     """Reset with pulses playing and a commit pending, then APB and AXI in the first cycle."""
     case = Case(2600, 10)
-    pulse = cfr_pulse()
-    for k in (0, 1):
-        load_pulse(case, k, pulse)
+    pulse = load_cfr_pulse(case, (0, 1))
     load_tables(case, 2, smooth_tables(case.rng))
     point = commit(case, 2, 0, ahead=3)[1]
     case.skip_to(point + 5)
@@ -1354,9 +1349,7 @@ def act_edges():
 def enable_edges():
     """Stage enables and the residual check at the exact block and beat boundaries."""
     case = Case(1700, 14)
-    pulse = cfr_pulse()
-    for k in range(CHAINS):
-        load_pulse(case, k, pulse)
+    pulse = load_cfr_pulse(case)
     T = 10000
     for k in range(CHAINS):
         case.write(reg(k, CFR_THR1), T)

@@ -3,7 +3,7 @@ import numpy as np
 
 from cases_directed import (CFR_CTRL, CFR_THR1, CFR_THR2, ACT_CTRL, COMMIT, COMMIT_BEAT,
                             CHAINS, DP_LAT, IRQ_ENABLE, IRQ_STATUS, TBL_ADDR, TBL_GAIN,
-                            TBL_SLOPE, Case, cfr_pulse, load_pulse, reg, require, word)
+                            TBL_SLOPE, Case, load_cfr_pulse, reg, require, word)
 
 IRQ_MASK = 0x1FFFFF
 ACT_SAT, CFR_DROP, CFR_RESID, LATE_COMMIT = 0, 4, 8, 12
@@ -116,9 +116,7 @@ def sat_source(case, chain, big):
 def irq_sources():
     """Each of the 16 datapath status bits raised by its own event."""
     case = Case(3700, 31)
-    pulse = cfr_pulse()
-    for chain in range(CHAINS):
-        load_pulse(case, chain, pulse)
+    load_cfr_pulse(case)
 
     big = 20000
     sources = []

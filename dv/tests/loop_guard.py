@@ -788,6 +788,44 @@ def check_feedback_step(script):
     return analyse
 
 
+# Stops before a software commit
+
+def stop_in_wait(script, chain, tag, registers):
+    """Stop at once, then read the registers given, ACT_STATUS, the beat, discards and the bank."""
+    li.stop_at_once(script, tag)
+    for name, addr in registers + [("act_status", chain_reg(chain, "ACT_STATUS")),
+                                   ("beat", H.SBD_REG_BEAT_COUNT)]:
+        script.read(addr, label=(tag, name))
+    for name, addr in li.DISCARDS.items():
+        script.read(addr, label=(tag, name))
+    lc.read_memory(script, chain, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
+
+
+def read_swap(script, chain, point, timeout):
+    # Setup phases in cycles P, P + 2 and P + 4 around the point P
+    tag = "swap"
+    offset = lc.align_to_beat(script, point - 64, (tag, "aligned"), timeout)
+    script.at(point + 1 - offset)
+    for name in ("at_point", "after_bank", "after_pending"):
+        script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, name))
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "status"))
+
+
+def check_swap(check, swap, bank, chain):
+    """ACT_STATUS around the point of a software commit on bank, with no late commit or event."""
+    want = {"at_point": ACT_PENDING | ACT_LOADED | bank,
+            "after_bank": ACT_PENDING | ACT_LOADED | (bank ^ 1),
+            "after_pending": ACT_LOADED | (bank ^ 1)}
+    for name, value in want.items():
+        check(f"swap/{name}", swap[name] & 0xF == value,
+              f"ACT_STATUS {swap[name]:x}, want {value:x}")
+    late = swap["irq"] & H.SBD_IRQ_LATE_COMMIT(chain)
+    check("swap/not_late", not late, f"IRQ_STATUS {swap['irq']:08x}")
+    engine = swap["irq"] & li.ENGINE
+    check("swap/no_event", engine == 0, li.names(engine))
+
+
 # Stop while a software commit far ahead holds the capture back
 
 WAIT_CHAIN = 3
@@ -812,23 +850,9 @@ def commit_wait_script():
     script.at(script.cycle + WAIT_HELD)
     script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "waiting"))
     script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "waiting_beat"))
-    li.stop_at_once(script, tag)
-    for name, addr in (("irq", H.SBD_REG_IRQ_STATUS), ("status", H.SBD_REG_SEQ_STATUS),
-                       ("act_status", chain_reg(chain, "ACT_STATUS")),
-                       ("beat", H.SBD_REG_BEAT_COUNT)):
-        script.read(addr, label=(tag, name))
-    for name, addr in li.DISCARDS.items():
-        script.read(addr, label=(tag, name))
-    lc.read_memory(script, chain, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
-
-    # Setup phases in cycles P, P + 2 and P + 4 around the point P
-    tag = "swap"
-    offset = lc.align_to_beat(script, point - 64, (tag, "aligned"), 2 * WAIT_POINT)
-    script.at(point + 1 - offset)
-    for name in ("at_point", "after_bank", "after_pending"):
-        script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, name))
-    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
-    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "status"))
+    stop_in_wait(script, chain, tag, [("irq", H.SBD_REG_IRQ_STATUS),
+                                      ("status", H.SBD_REG_SEQ_STATUS)])
+    read_swap(script, chain, point, 2 * WAIT_POINT)
     return script
 
 
@@ -860,17 +884,7 @@ def check_commit_wait(script):
 
         # The software commit swaps exactly at its own point
         swap = groups["swap"]["regs"]
-        bank = act & H.SBD_ACT_STATUS_BANK
-        want = {"at_point": ACT_PENDING | ACT_LOADED | bank,
-                "after_bank": ACT_PENDING | ACT_LOADED | (bank ^ 1),
-                "after_pending": ACT_LOADED | (bank ^ 1)}
-        for name, value in want.items():
-            check(f"swap/{name}", swap[name] & 0xF == value,
-                  f"ACT_STATUS {swap[name]:x}, want {value:x}")
-        late = swap["irq"] & H.SBD_IRQ_LATE_COMMIT(WAIT_CHAIN)
-        check("swap/not_late", not late, f"IRQ_STATUS {swap['irq']:08x}")
-        engine = swap["irq"] & li.ENGINE
-        check("swap/no_event", engine == 0, li.names(engine))
+        check_swap(check, swap, act & H.SBD_ACT_STATUS_BANK, WAIT_CHAIN)
         li.check_idle(check, "swap", swap)
     return analyse
 
@@ -1179,24 +1193,9 @@ def commit_stop_script():
     script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "gen_beat"))
     script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, "act_generate"))
 
-    li.stop_at_once(script, tag)
-    for name, addr in (("irq", H.SBD_REG_IRQ_STATUS),
-                       ("act_status", chain_reg(chain, "ACT_STATUS")),
-                       ("beat", H.SBD_REG_BEAT_COUNT)):
-        script.read(addr, label=(tag, name))
-    for name, addr in li.DISCARDS.items():
-        script.read(addr, label=(tag, name))
-    lc.read_memory(script, chain, lc.MEM_CURRENT, 2 * am.COLUMNS, tag)
+    stop_in_wait(script, chain, tag, [("irq", H.SBD_REG_IRQ_STATUS)])
     lc.read_memory(script, chain, lc.MEM_PENDING, 2 * am.COLUMNS, tag)
-
-    # Setup phases in cycles P, P + 2 and P + 4 around the point P
-    tag = "swap"
-    offset = lc.align_to_beat(script, point - 64, (tag, "aligned"), 2 * STOP_POINT)
-    script.at(point + 1 - offset)
-    for name in ("at_point", "after_bank", "after_pending"):
-        script.read(chain_reg(chain, "ACT_STATUS"), label=(tag, name))
-    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
-    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "status"))
+    read_swap(script, chain, point, 2 * STOP_POINT)
     lcon.settle_and_dump(script, "final", chain)
     return script
 
@@ -1230,17 +1229,7 @@ def check_commit_stop(script):
 
         # The software commit swaps exactly at its own point
         swap = groups["swap"]["regs"]
-        bank = act & H.SBD_ACT_STATUS_BANK
-        want = {"at_point": ACT_PENDING | ACT_LOADED | bank,
-                "after_bank": ACT_PENDING | ACT_LOADED | (bank ^ 1),
-                "after_pending": ACT_LOADED | (bank ^ 1)}
-        for name, value in want.items():
-            check(f"swap/{name}", swap[name] & 0xF == value,
-                  f"ACT_STATUS {swap[name]:x}, want {value:x}")
-        late = swap["irq"] & H.SBD_IRQ_LATE_COMMIT(STOP_CHAIN)
-        check("swap/not_late", not late, f"IRQ_STATUS {swap['irq']:08x}")
-        engine = swap["irq"] & li.ENGINE
-        check("swap/no_event", engine == 0, li.names(engine))
+        check_swap(check, swap, act & H.SBD_ACT_STATUS_BANK, STOP_CHAIN)
         quiet = (H.SBD_SEQ_STATUS_BUSY | STATUS_STEP | H.SBD_SEQ_STATUS_STOP
                  | H.SBD_SEQ_STATUS_SKIP_MASK)
         check("swap/idle", swap["status"] & quiet == 0, f"SEQ_STATUS {swap['status']:08x}")

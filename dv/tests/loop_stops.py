@@ -80,6 +80,12 @@ def coefficient_reads(script, tag, chain):
         lc.read_memory(script, chain, memory, 2 * lc.am.COLUMNS, tag)
 
 
+def final_reads(script, tag, chain):
+    closing_reads(script, tag, chain)
+    coefficient_reads(script, tag, chain)
+    lcon.settle_and_dump(script, "final", chain)
+
+
 def status_text(value):
     return f"SEQ_STATUS {value:08x}"
 
@@ -152,9 +158,7 @@ def holdoff_script(run):
     wait_idle(script, tag)
     script.write(H.SBD_REG_LOW_POWER, H.SBD_RST_LOW_POWER)
     script.write(H.SBD_REG_RETRY, H.SBD_RST_RETRY)
-    closing_reads(script, tag, chain)
-    coefficient_reads(script, tag, chain)
-    lcon.settle_and_dump(script, "final", chain)
+    final_reads(script, tag, chain)
     return script
 
 
@@ -273,9 +277,7 @@ def align_fail_script():
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
     script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "stop0"))
     wait_idle(script, tag)
-    closing_reads(script, tag, chain)
-    coefficient_reads(script, tag, chain)
-    lcon.settle_and_dump(script, "final", chain)
+    final_reads(script, tag, chain)
     return script
 
 
@@ -646,9 +648,7 @@ def commit_settle_script():
     script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "still"))
     wait_idle(script, tag)
     script.write(H.SBD_REG_SETTLE, H.SBD_RST_SETTLE)
-    closing_reads(script, tag, chain)
-    coefficient_reads(script, tag, chain)
-    lcon.settle_and_dump(script, "final", chain)
+    final_reads(script, tag, chain)
     return script
 
 
