@@ -8,7 +8,8 @@ import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
-BUILD = os.path.join(ROOT, "build", "capture")
+# The edge run builds apart, as both runs may build at the same time
+BUILD = os.path.join(ROOT, "build", "capture_edges" if "--edges" in sys.argv[1:] else "capture")
 sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")]
 
 import sbd_adapt_model as model  # noqa: E402
@@ -151,7 +152,7 @@ def simulate(name, commands):
                              stdout=log, stderr=subprocess.STDOUT, timeout=600)
     logtext = open(os.path.join(BUILD, f"{name}.log")).read()
     check(f"{name}/sim", rc == 0 and "Assertion failed" not in logtext and "%Error" not in logtext,
-          f"rc={rc}, see build/capture/{name}.log")
+          f"rc={rc}, see {os.path.relpath(BUILD, ROOT)}/{name}.log")
     lines = open(out_path).read().split("\n") if os.path.exists(out_path) else []
     check(f"{name}/complete", "end" in lines)
     return [line.split() for line in lines if line]
