@@ -100,7 +100,7 @@ OpenROAD flow and run outside CI.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Transmit datapath against the model | bit-exact | bit-exact, 55 top-level cases | `make test` |
+| Transmit datapath against the model | bit-exact | bit-exact, 60 top-level cases | `make test` |
 | PAPR at 0.01 % CCDF after CFR, worst chain | 7.5 dB or less | 7.49 dB | `make test` (`cfr_target_figures`) |
 | CFR-added EVM on the subcarriers, worst carrier | 2.5 % rms or less | 2.56 % (2.55 % over the whole band) | `make test` (`cfr_target_figures`) |
 | Accumulators at the top level against the model | bit-exact | bit-exact, all 16 lane rotations identical | `make test` (`adapt_checks`, `loop_control`) |
@@ -117,9 +117,9 @@ OpenROAD flow and run outside CI.
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +226 ps, hold +29 ps at the fast corner, 210,729 cells, 27,749 um2 | `make synth SYN_TOP=sbd_solver` |
 | Adaptation engine, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +144 ps, hold +4.5 ps at the fast corner, 1,201,956 cells, 174,355 um2 with 72 macros | `make synth SYN_TOP=sbd_engine` |
-| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 31 of the 59 units pass with the present RTL and SDC (table below), the others not yet laid out | `make pnr` |
+| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 44 of the 59 units pass with the present RTL and SDC (table below), the others not yet laid out | `make pnr` |
 | Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top level and actuator | `make gates` |
-| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 30 of the 31 units laid out pass their case, one at a time; `cfr_subtract` is laid out at a reduced size and cannot stand in | `make gates-layouts`, `make gates-top` |
+| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 42 of the 44 units laid out pass their case, one at a time; `cfr_subtract` and `xcorr` are laid out at a reduced size and cannot stand in. Units laid out before the last RTL changes of other units ran against the RTL of that time | `make gates-layouts`, `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
 Every port has 900 ps of the cycle outside the unit for setup and 50 ps for
@@ -141,11 +141,14 @@ is in ps, setup at the slow corner and hold at the fast corner.
 | `cfr_alloc` | `sbd_cfr_alloc` | full | 452 | 60 | 0 | 0 | +1,900.2 | +45.3 |
 | `sqrt_rom` | `sbd_sqrt_rom` | full | 480 | 42 | 0 | 0 | +737.7 | +145.4 |
 | `chain_input` | `sbd_chain_input` | full | 833 | 131 | 0 | 0 | +1,833.3 | +44.4 |
+| `act_bank` | `sbd_act_bank` | full | 843 | 91 | 0 | 0 | +1,107.7 | +45.5 |
 | `corr_control` | `sbd_corr_control` | full | 962 | 113 | 0 | 0 | +1,048.7 | +50.3 |
 | `solver_route` | `sbd_solver_route` | full | 1,082 | 81 | 0 | 0 | +881.2 | +129.8 |
 | `divider` | `sbd_divider` | full | 1,297 | 153 | 0 | 0 | +1,712.7 | +51.8 |
+| `act_output` | `sbd_act_output` | full | 1,452 | 158 | 0 | 0 | +964.6 | +47.2 |
 | `capture_ctrl` | `sbd_capture_ctrl` | full | 1,512 | 137 | 0 | 0 | +682.9 | +58.8 |
 | `stream` | `sbd_stream` | full | 1,546 | 176 | 0 | 0 | +537.7 | +48.3 |
+| `act_history` | `sbd_act_history` | full | 2,271 | 517 | 0 | 0 | +1,744.4 | +27.2 |
 | `corr_schedule` | `sbd_corr_schedule` | full | 3,366 | 307 | 0 | 0 | +447.5 | +136.6 |
 | `top_glue` | `sbd_top_glue` | full | 3,471 | 269 | 0 | 0 | +808.2 | +58.8 |
 | `solver_ctrl` | `sbd_solver_ctrl` | full | 4,306 | 551 | 0 | 0 | +1,137.0 | +50.0 |
@@ -153,29 +156,37 @@ is in ps, setup at the slow corner and hold at the fast corner.
 | `cfr_alpha` | `sbd_cfr_alpha` | full | 5,304 | 614 | 0 | 0 | +458.8 | +37.0 |
 | `cfr_subtract` | `sbd_cfr_subtract` | `GENS` 2 | 5,486 and 2 macros | 1,233 | 0 | 0 | +1,457.7 | +6.7 |
 | `corr_readback` | `sbd_corr_readback` | full | 5,710 | 462 | 0 | 0 | +809.3 | +66.8 |
-| `solver_load` | `sbd_solver_load` | full | 6,258 | 797 | 0 | 0 | +1,536.1 | +26.4 |
-| `sequencer` | `sbd_sequencer` | full | 7,160 | 898 | 0 | 0 | +614.9 | +51.6 |
+| `solver_load` | `sbd_solver_load` | full | 6,168 | 792 | 0 | 0 | +1,702.2 | +29.0 |
+| `sequencer` | `sbd_sequencer` | full | 7,220 | 904 | 0 | 0 | +461.5 | +51.2 |
 | `align_ctrl` | `sbd_align_ctrl` | full | 7,907 | 965 | 0 | 0 | +884.9 | +49.8 |
-| `refine_ctrl` | `sbd_solver_refine_ctrl` | full | 8,864 | 1,075 | 0 | 0 | +1,296.2 | +47.1 |
-| `engine_regs` | `sbd_engine_regs` | full | 9,271 | 938 | 0 | 0 | +232.3 | +54.3 |
+| `refine_ctrl` | `sbd_solver_refine_ctrl` | full | 8,914 | 1,084 | 0 | 0 | +1,416.6 | +43.7 |
+| `engine_regs` | `sbd_engine_regs` | full | 9,369 | 949 | 0 | 0 | +248.5 | +49.2 |
 | `tablegen_norm` | `sbd_tablegen_norm` | full | 9,403 | 1,152 | 0 | 0 | +469.6 | +26.7 |
 | `engine_select` | `sbd_engine_select` | full | 10,084 | 1,068 | 0 | 0 | +456.9 | +27.5 |
 | `tablegen_clamp` | `sbd_tablegen_clamp` | full | 10,585 | 1,321 | 0 | 0 | +715.4 | +28.7 |
 | `tablegen_terms` | `sbd_tablegen_terms` | full | 11,689 | 1,416 | 0 | 0 | +1,536.9 | +28.7 |
+| `solver_mac` | `sbd_solver_mac` | full | 12,276 | 1,562 | 0 | 0 | +1,229.8 | +21.8 |
 | `capture_rules` | `sbd_capture_rules` | full | 12,882 | 1,568 | 0 | 0 | +1,067.1 | +29.0 |
+| `pass_scale` | `sbd_solver_pass_scale` | full | 13,828 | 1,882 | 0 | 0 | +1,467.7 | +36.1 |
+| `align_sums` | `sbd_align_fit_sums` | full | 14,697 | 1,834 | 0 | 0 | +475.1 | +28.4 |
+| `corr_rotate` | `sbd_corr_rotate` | full | 14,933 | 1,396 | 0 | 0 | +317.8 | +45.9 |
+| `xcorr` | `sbd_xcorr` | `MACS` 4 | 15,603 | 1,950 | 0 | 0 | +524.4 | +37.0 |
+| `pass_sum` | `sbd_solver_pass_sum` | full | 16,218 | 2,181 | 0 | 0 | +1,030.6 | +21.8 |
 | `corr_tree` | `sbd_corr_tree` | full | 16,440 | 1,988 | 0 | 0 | +1,011.8 | +50.2 |
+| `solver_cache` | `sbd_solver_cache` | full | 16,869 | 2,318 | 0 | 0 | +319.7 | +35.6 |
 | `regs` | `sbd_regs` | full | 16,878 | 2,097 | 0 | 0 | +225.8 | +50.8 |
+| `pass_mul` | `sbd_solver_pass_mul` | full | 16,915 | 2,011 | 0 | 0 | +1,187.5 | +38.4 |
+| `cordic` | `sbd_cordic` | `USER_W` 5 | 17,108 | 2,144 | 0 | 0 | +917.3 | +20.2 |
+| `align_result` | `sbd_align_fit_result` | full | 17,465 | 2,081 | 0 | 0 | +423.0 | +50.6 |
 | `solver_update` | `sbd_solver_update` | full | 36,792 | 4,438 | 0 | 0 | +5.7 | +27.1 |
 
-Four more units passed with the earlier SDC, which timed the ports from the
+Two more units passed with the earlier SDC, which timed the ports from the
 clock root, and have not been run again since.
 
 | Unit | Size | Cells | Area (um2) | Unrouted nets | DRC | Setup WC | Hold BC |
 |---|---|---|---|---|---|---|---|
-| `cordic` | `USER_W` 1 | 17,252 | 2,129 | 0 | 0 | +1,064.7 | +24.8 |
 | `corr_lane` | full | 23,709 | 3,143 | 0 | 0 | +1,284.4 | +28.7 |
 | `rsqrt` | `IN_W` 42 | 17,813 | 2,168 | 0 | 0 | +1,318.3 | +28.4 |
-| `solver_mac` | full | 13,338 | 1,640 | 0 | 0 | +1,226.4 | +21.2 |
 
 ## Known issues
 
@@ -186,7 +197,7 @@ clock root, and have not been run again since.
 | Verify spread on a chain with index shift 1 | With unchanged tables, 1.8 % of verify pairs on that chain exceed the margin. Three standard deviations would need a margin of 1.40, and the register holds values below 1.0. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
 | Full-block synthesis | Not finished after two attempts. With the slang front end the flow's hierarchical synthesis treats every instance as its own module, so ABC runs once per actuator lane and per chain unit, and the run of the whole block had reached 5 of the 12 actuator lanes after 70 minutes when it was stopped. With Yosys's own Verilog front end (`make synth SYN_TOP=sbd_dpd SYNTH_HDL_FRONTEND=`) each module is mapped once, but the CFR cancellation reached ABC as one module of about 687,000 gates, and the run was stopped after 110 minutes at the seventh of about 120 modules. The chain and the adaptation engine have been synthesized and timed on their own, and both meet 327.68 MHz at the slow corner before placement. |
-| Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so 28 of the 59 units have not been laid out with the present RTL and SDC: `cordic`, `solver_mac`, `corr_lane`, `rsqrt`, `solver_vec`, `corr_sums`, `align_taps`, `reader`, `corr_basis`, `cfr_gen`, `coef_store`, `act_lane`, `cfr_peak`, `cfr_pulse`, `align_sums`, `align_gain`, `align_result`, `xcorr`, `corr_operands`, `corr_rotate`, `pass_core`, `pass_scale`, `pass_mul`, `pass_sum`, `solver_cache`, `act_bank`, `act_history` and `act_output`. Each was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner. Four of them passed layout with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile): `solver_route` and `engine_select` first stopped in pin placement at the default utilization. `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
+| Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so 15 of the 59 units have not been laid out with the present RTL and SDC: `rsqrt`, `cfr_pulse`, `corr_operands`, `solver_vec`, `align_taps`, `corr_basis`, `corr_lane`, `align_gain`, `pass_core`, `act_lane`, `cfr_gen`, `coef_store`, `cfr_peak`, `corr_sums` and `reader`. Each was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner (`cfr_peak` +850 ps after its last change). Two of them passed layout with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile): `solver_route` and `engine_select` first stopped in pin placement at the default utilization. `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
 | Synthesis figures from before the layout split | The chain, solver and engine figures above were measured before the large modules were split into sub-modules for layout, and before the taps of each actuator were carried with the beat (144 more flops per chain) and the verify, shadow-bank and alignment rules gained their few gates. Later changes add a few flops (the window carried with each CFR block, the loading held through solve, the busy state of the buffer read) and stop paths in the sequencer. These three have not been synthesized again. |
 | Formal depth | The sequencer bound of 266 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. |
