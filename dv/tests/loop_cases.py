@@ -585,6 +585,10 @@ def verify_coefficients():
     return coef
 
 
+# Cycles into verify before at which the stop is written, well inside the try
+VERIFY_STOP_INTO = 200
+
+
 def verify_script():
     script = base_script()
     prepare_chain(script, VERIFY_CHAIN, RESET_TAPS, 0, verify_coefficients())
@@ -593,9 +597,11 @@ def verify_script():
     script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
     script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
 
-    # A stop in verify before takes effect at its end, ahead of the commit
+    # A stop once the verify try runs takes effect at the end of verify before, ahead of
+    # the commit. One written in the quiet wait before the try would end it at once.
     script.wait(loop.REG_SEQ_STATUS, 0xF, SEQ_STEP_VERIFY_BEFORE, ITER_TIMEOUT,
                 label=("verify", "verify_before"))
+    script.at(script.cycle + VERIFY_STOP_INTO)
     script.write(loop.REG_SEQ_CMD, loop.SEQ_STOP)
     script.read(loop.REG_SEQ_STATUS, label=("verify", "stopping"))
     script.wait(loop.REG_SEQ_STATUS, loop.SEQ_BUSY, 0, IDLE_TIMEOUT, label=("verify", "idle"))
