@@ -12,6 +12,7 @@ import loop_reset as lr
 import loop_verify as lv
 import sbd_adapt_model as am
 from cases_header import load_header
+from loop_irq import chain_reg, wait_step
 
 sm = loop.sm
 H = load_header()
@@ -29,10 +30,6 @@ DC_PLUSARGS = [f"+orx_dc_i={DC_ONLY[0]}", f"+orx_dc_q={DC_ONLY[1]}", "+orx_burst
 LONG_WINDOW = 100_000_000
 # A flat correlation passes the peak test at a ratio of 1.0
 FLAT_RATIO = 16
-
-
-def chain_reg(chain, name):
-    return H.SBD_CHAIN_REG(chain, getattr(H, "SBD_REG_" + name))
 
 
 def arm_single(script, chain):
@@ -70,10 +67,6 @@ def stop_and_wait(script, tag):
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
     script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT,
                 label=(tag, "idle"))
-
-
-def wait_step(script, tag, step, name):
-    script.wait(H.SBD_REG_SEQ_STATUS, STATUS_STEP, step, lc.ITER_TIMEOUT, label=(tag, name))
 
 
 def finish(script, tag):

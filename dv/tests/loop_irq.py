@@ -127,6 +127,16 @@ STOP_BOUND = 3
 STOP_READS = 4
 
 
+def chain_reg(chain, name):
+    """Address of a chain register by its header name, for example ACT_STATUS."""
+    return H.SBD_CHAIN_REG(chain, getattr(H, "SBD_REG_" + name))
+
+
+def wait_step(script, tag, step, name):
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, step, lc.ITER_TIMEOUT,
+                label=(tag, name))
+
+
 def stop_at_once(script, tag):
     """Write a stop at C, then read SEQ_STATUS with setup phases in C + 1, C + 3 and on."""
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)

@@ -11,6 +11,7 @@ import loop_control as lcon
 import loop_irq as li
 import loop_reset as lr
 from cases_header import load_header
+from loop_irq import chain_reg
 
 sm = loop.sm
 H = load_header()
@@ -21,10 +22,6 @@ NAME_TO_DAC = sm.DP_LAT - 137
 TRIES = H.SBD_RST_RETRY & H.SBD_RETRY_TRIES_MASK
 STATUS_IDLE_MASK = (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STOP | H.SBD_SEQ_STATUS_STEP_MASK
                     | H.SBD_SEQ_STATUS_SKIP_MASK)
-
-
-def chain_reg(chain, name):
-    return H.SBD_CHAIN_REG(chain, getattr(H, "SBD_REG_" + name))
 
 
 def mem_addr(chain, memory, word=0):

@@ -11,6 +11,7 @@ import loop_control as lcon
 import loop_irq as li
 import loop_reset as lr
 from cases_header import load_header
+from loop_irq import chain_reg, wait_step
 
 sm = loop.sm
 H = load_header()
@@ -34,10 +35,6 @@ SAMPLE_WORDS = 6
 POLL = 16
 
 
-def chain_reg(chain, name):
-    return H.SBD_CHAIN_REG(chain, getattr(H, "SBD_REG_" + name))
-
-
 def prepared_script(chain, seed):
     script = loop.Script()
     lr.configure(script)
@@ -55,10 +52,6 @@ def arm(script, chain):
 
 def start(script):
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
-
-
-def wait_step(script, tag, step, name):
-    script.wait(H.SBD_REG_SEQ_STATUS, STEP, step, lc.ITER_TIMEOUT, label=(tag, name))
 
 
 def wait_idle(script, tag, timeout=lc.STEP_TIMEOUT):
