@@ -260,7 +260,11 @@ def main():
         return 0 if report() else 1
     prepare()
     use_shadow()
+    run.TIMING = os.path.join(COV, "timing.txt")
+    if os.path.exists(run.TIMING):
+        os.remove(run.TIMING)
     failed = run_all(args.jobs, args.only)
+    run.timing_summary()
     covered = report()
     if failed:
         print(f"{failed} runs failed")

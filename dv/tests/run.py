@@ -7,6 +7,8 @@ import importlib
 import os
 import subprocess
 import sys
+import tempfile
+import time
 import traceback
 import zlib
 from concurrent.futures import ProcessPoolExecutor
@@ -19,6 +21,37 @@ CASES = os.path.join(ROOT, "build", "cases")
 sys.path[:0] = [os.path.join(ROOT, "dv", "model"), TESTS]
 
 SIM_TIMEOUT = 900
+# Where each run spends its time: one line per build, suite and case
+TIMING = os.environ.get("SBD_TIMING") or os.path.join(ROOT, "build", "timing.txt")
+
+
+def run_timed(command, timeout=None, **kwargs):
+    """Run a command with its output in a file; returns (exit code or None after a
+    time-out, output text, CPU seconds of the command and its children, wall seconds)."""
+    start = time.time()
+    with tempfile.TemporaryFile("w+") as out:
+        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, text=True,
+                                   **kwargs)
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if timeout is not None and time.time() - start > timeout:
+                process.kill()
+                timed_out = True
+            time.sleep(0.05)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        out.seek(0)
+        text = out.read()
+    return (None if timed_out else process.returncode), text, \
+        usage.ru_utime + usage.ru_stime, time.time() - start
+
+
+def record_time(kind, name, cpu, wall):
+    os.makedirs(os.path.dirname(TIMING), exist_ok=True)
+    with open(TIMING, "a") as handle:
+        handle.write(f"{kind} {name} {cpu:.1f} {wall:.1f}\n")
 
 
 def case_modules():
@@ -185,12 +218,12 @@ def verilator_build(root, folder, top, sources, optimise=None):
             return binary
 
     os.makedirs(folder, exist_ok=True)
-    result = subprocess.run(command, cwd=root, capture_output=True, text=True)
+    code, text, cpu, wall = run_timed(command, cwd=root)
+    record_time("build", os.path.relpath(folder, root), cpu, wall)
     with open(os.path.join(folder, "build.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
-    if result.returncode != 0 or not os.path.exists(binary):
-        errors = [line for line in (result.stdout + result.stderr).splitlines()
-                  if "%Error" in line or "error:" in line]
+        handle.write(text)
+    if code != 0 or not os.path.exists(binary):
+        errors = [line for line in text.splitlines() if "%Error" in line or "error:" in line]
         print(f"BUILD ERROR, see {os.path.relpath(folder, root)}/build.log")
         print("\n".join(errors[:20]))
         return None
@@ -230,17 +263,15 @@ def simulate(item):
     folder = os.path.join(CASES, name)
     command = [binary, f"+case={folder}", "+verilator+rand+reset+2",
                f"+verilator+seed+{case_seed(name)}", "+verilator+quiet"]
-    try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
-                                timeout=SIM_TIMEOUT)
-    except subprocess.TimeoutExpired:
+    code, log, cpu, wall = run_timed(command, timeout=SIM_TIMEOUT, cwd=ROOT)
+    record_time("case", name, cpu, wall)
+    if code is None:
         return name, f"timeout after {SIM_TIMEOUT} s"
-    log = result.stdout + result.stderr
     with open(os.path.join(folder, "sim.log"), "w") as handle:
         handle.write(log)
 
     lines = log.splitlines()
-    if result.returncode == 0 and f"PASS {name}" in lines:
+    if code == 0 and f"PASS {name}" in lines:
         return name, None
     for line in lines:
         if line.startswith("FAIL "):
@@ -248,7 +279,7 @@ def simulate(item):
     for line in lines:
         if "%Error" in line or "Assertion" in line:
             return name, line.strip()
-    return name, f"exit code {result.returncode} without a verdict"
+    return name, f"exit code {code} without a verdict"
 
 
 # Suites that report for themselves: the model checks and the unit testbenches
@@ -343,15 +374,34 @@ def run_suite(item):
     name, command = item
     log = os.path.join(ROOT, "build", f"{name}.log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
+    code, text, cpu, wall = run_timed(command, cwd=ROOT,
+                                      env=dict(os.environ, SBD_TEST_ROOT=ROOT, SBD_TIMING=TIMING))
+    record_time("suite", name, cpu, wall)
     with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                env=dict(os.environ, SBD_TEST_ROOT=ROOT))
-    with open(log) as handle:
-        lines = [line.strip() for line in handle if line.strip()]
+        handle.write(text)
+    lines = [line.strip() for line in text.splitlines() if line.strip()]
     last = lines[-1] if lines else "no output"
-    if result.returncode != 0:
-        return name, f"exit {result.returncode}: {last} (build/{name}.log)"
+    if code != 0:
+        return name, f"exit {code}: {last} (build/{name}.log)"
     return name, None
+
+
+def timing_summary(top=12):
+    """CPU time by builds, suites and top-level cases, from the lines of this run."""
+    rows = []
+    if os.path.exists(TIMING):
+        with open(TIMING) as handle:
+            for line in handle:
+                kind, name, cpu, wall = line.split()
+                rows.append((kind, name, float(cpu), float(wall)))
+    total = {kind: sum(r[2] for r in rows if r[0] == kind) for kind in ("build", "suite", "case")}
+    # A suite's time holds the builds it made; the top-level bench is built outside the suites
+    outside = sum(r[2] for r in rows if r[0] == "build" and r[1].endswith(("/tb", "/tb_asap7")))
+    print(f"CPU time: all {(total['suite'] + total['case'] + outside) / 60:.1f} min; "
+          f"builds {total['build'] / 60:.1f} min, suites with their builds "
+          f"{total['suite'] / 60:.1f} min, top-level cases {total['case'] / 60:.1f} min")
+    for kind, name, cpu, wall in sorted(rows, key=lambda r: -r[2])[:top]:
+        print(f"  {kind:5} {name:40} {cpu:8.1f} s CPU {wall:8.1f} s wall")
 
 
 def main():
@@ -375,6 +425,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
     expected_fail = known_failures()
+    if os.path.exists(TIMING):
+        os.remove(TIMING)
 
     failures = {}
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
@@ -416,6 +468,7 @@ def main():
         else:
             passed += 1
             print(f"PASS {name}")
+    timing_summary()
     if expected:
         print(f"{expected} known failures")
     print(f"{passed} passed, {failed} failed")
