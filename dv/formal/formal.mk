@@ -1,11 +1,12 @@
-# SymbiYosys proofs, each failing the target unless it passes
+# SymbiYosys proofs, each failing the target unless it passes. Proofs are
+# independent, so make -j runs them side by side.
 FORMAL_PROOFS := actuator cfr_search cfr_alloc sequencer ownership
 
-.PHONY: formal
-formal:
+.PHONY: formal $(FORMAL_PROOFS:%=formal-%)
+formal: $(FORMAL_PROOFS:%=formal-%)
+
+$(FORMAL_PROOFS:%=formal-%): formal-%:
 	mkdir -p $(BUILD)/formal
-	set -e; for proof in $(FORMAL_PROOFS); do \
-	  (cd dv/formal && sby -f -d ../../$(BUILD)/formal/$$proof $$proof.sby) > $(BUILD)/formal/$$proof.log 2>&1 \
-	    || { tail -20 $(BUILD)/formal/$$proof.log; echo "formal: $$proof did not pass"; exit 1; }; \
-	  echo "formal: $$proof passed"; \
-	done
+	(cd dv/formal && sby -f -d ../../$(BUILD)/formal/$* $*.sby) > $(BUILD)/formal/$*.log 2>&1 \
+	  || { tail -20 $(BUILD)/formal/$*.log; echo "formal: $* did not pass"; exit 1; }
+	@echo "formal: $* passed"

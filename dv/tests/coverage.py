@@ -2,14 +2,12 @@
 """Line, branch and cover-point coverage of the RTL over the top-level, loop and unit tests."""
 import argparse
 import collections
-import fnmatch
 import glob
 import os
 import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ProcessPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run  # noqa: E402
@@ -40,7 +38,8 @@ def verilator(real, args):
         args = args + [COVER_SV]
     if "--binary" not in args:
         return subprocess.call([real, "--coverage-line", "--coverage-user"] + args)
-    mdir = args[args.index("--Mdir") + 1] if "--Mdir" in args else "obj_dir"
+    flag = next((flag for flag in ("--Mdir", "-Mdir") if flag in args), None)
+    mdir = args[args.index(flag) + 1] if flag else "obj_dir"
     name = args[args.index("-o") + 1] if "-o" in args else "V" + args[args.index("--top-module") + 1]
     binary = os.path.join(mdir, name)
 
@@ -83,39 +82,13 @@ def prepare():
 
 # Runs
 
-def run_all(jobs, patterns):
-    cases = run.all_cases()
-    units = list(UNITS)
-    if patterns:
-        cases = {name: builder for name, builder in cases.items()
-                 if any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns)}
-        units = [name for name in units
-                 if any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns)]
-    failures = {}
-    with ProcessPoolExecutor(max_workers=jobs, initializer=use_shadow) as pool:
-        for name, error in pool.map(run.generate, cases.items()):
-            if error:
-                failures[name] = error
-        for name, error in pool.map(run.run_suite, [(name, run.SUITES[name]) for name in units]):
-            if error:
-                failures[name] = error
-    if cases:
-        binary = run.build(False)
-        if binary is None:
-            failures.update({name: "testbench build failed" for name in cases})
-        else:
-            runnable = [(name, binary) for name in cases if name not in failures]
-            with ProcessPoolExecutor(max_workers=jobs, initializer=use_shadow) as pool:
-                for name, error in pool.map(run.simulate, runnable):
-                    if error:
-                        failures[name] = error
-    known = run.known_failures()
-    for name in units + list(cases):
-        if name not in failures:
-            print(f"PASS {name}")
-        else:
-            print(f"{'XFAIL' if name in known else 'FAIL'} {name} {failures[name]}")
-    return sum(name not in known for name in failures)
+def run_all(jobs, patterns, everything):
+    """Run the cases and suites with coverage; each run gives its verdict as in make test."""
+    cases, suites = run.select(patterns)
+    if not everything:
+        suites = {name: command for name, command in suites.items() if name in UNITS}
+    failures = run.run_all(cases, suites, jobs, initializer=use_shadow)
+    return run.verdicts(list(suites) + list(cases), failures)
 
 
 # Report
@@ -255,6 +228,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", nargs="+", metavar="NAME", help="cases or unit suites to run")
     parser.add_argument("--report", action="store_true", help="report the data of the last run")
+    parser.add_argument("--all", action="store_true",
+                        help="every suite of make test, not only the unit and loop suites")
     args = parser.parse_args()
     if args.report:
         return 0 if report() else 1
@@ -263,8 +238,7 @@ def main():
     run.TIMING = os.path.join(COV, "timing.txt")
     if os.path.exists(run.TIMING):
         os.remove(run.TIMING)
-    failed = run_all(args.jobs, args.only)
-    run.timing_summary()
+    failed = run_all(args.jobs, args.only, args.all)
     covered = report()
     if failed:
         print(f"{failed} runs failed")

@@ -11,7 +11,7 @@ import tempfile
 import time
 import traceback
 import zlib
-from concurrent.futures import ProcessPoolExecutor
+from concurrent.futures import FIRST_COMPLETED, ProcessPoolExecutor, wait
 
 import numpy as np
 
@@ -370,6 +370,11 @@ SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_settings.py", "--
                             "settings_solve", "settings_commit", "settings_margin")})
 
 
+# The suites that run longest start first, in this order
+LONG_SUITES = ("loop_adapt", "loop_soak_3308", "loop_soak_6007", "loop_soak_1065",
+               "loop_soak_2068", "adapt_checks", "loop_baseline", "loop_reset")
+
+
 def run_suite(item):
     name, command = item
     log = os.path.join(ROOT, "build", f"{name}.log")
@@ -404,56 +409,42 @@ def timing_summary(top=12):
         print(f"  {kind:5} {name:40} {cpu:8.1f} s CPU {wall:8.1f} s wall")
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--only", nargs="+", metavar="NAME",
-                        help="case names or shell patterns to run")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--macros", action="store_true",
-                        help="build with the ASAP7 macro models")
-    args = parser.parse_args()
+def run_all(cases, suites, jobs, macros=False, initializer=None):
+    """Generate the cases, then run the suites and the top-level cases in one pool.
 
-    cases = all_cases()
-    suites = dict(SUITES)
-    if args.only:
-        cases = {name: builder for name, builder in cases.items()
-                 if any(fnmatch.fnmatchcase(name, pattern) for pattern in args.only)}
-        suites = {name: command for name, command in suites.items()
-                  if any(fnmatch.fnmatchcase(name, pattern) for pattern in args.only)}
-    if not cases and not suites:
-        print("no case selected")
-        print("0 passed, 1 failed")
-        return 1
-    expected_fail = known_failures()
-    if os.path.exists(TIMING):
-        os.remove(TIMING)
-
+    The longest suites go first, and the top-level bench builds beside them,
+    so the short runs fill the cores behind the long ones."""
     failures = {}
-    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+    with ProcessPoolExecutor(max_workers=jobs, initializer=initializer) as pool:
         for name, error in pool.map(generate, cases.items()):
             if error:
                 failures[name] = error
+        pending = {pool.submit(build, macros)} if cases else set()
+        order = sorted(suites.items(), key=lambda item: (
+            LONG_SUITES.index(item[0]) if item[0] in LONG_SUITES else len(LONG_SUITES)))
+        pending.update(pool.submit(run_suite, item) for item in order)
+        while pending:
+            done, pending = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                result = future.result()
+                if isinstance(result, tuple):
+                    name, error = result
+                    if error:
+                        failures[name] = error
+                elif result is None:
+                    for name in cases:
+                        failures.setdefault(name, "testbench build failed")
+                else:
+                    pending.update(pool.submit(simulate, (name, result))
+                                   for name in cases if name not in failures)
+    return failures
 
-    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for name, error in pool.map(run_suite, suites.items()):
-            if error:
-                failures[name] = error
 
-    binary = build(args.macros) if cases else None
-    if not cases:
-        pass
-    elif binary is None:
-        for name in cases:
-            failures.setdefault(name, "testbench build failed")
-    else:
-        runnable = [(name, binary) for name in cases if name not in failures]
-        with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-            for name, error in pool.map(simulate, runnable):
-                if error:
-                    failures[name] = error
-
+def verdicts(names, failures):
+    """Print one verdict per run; a known failure that passes is a failure too."""
+    expected_fail = known_failures()
     passed = failed = expected = 0
-    for name in list(suites) + list(cases):
+    for name in names:
         error = failures.get(name)
         if name in expected_fail:
             if error:
@@ -472,7 +463,39 @@ def main():
     if expected:
         print(f"{expected} known failures")
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return failed
+
+
+def select(patterns):
+    """Top-level cases and suites whose names match any of the shell patterns."""
+    cases = all_cases()
+    suites = dict(SUITES)
+    if patterns:
+        cases = {name: builder for name, builder in cases.items()
+                 if any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns)}
+        suites = {name: command for name, command in suites.items()
+                  if any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns)}
+    return cases, suites
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", nargs="+", metavar="NAME",
+                        help="case names or shell patterns to run")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--macros", action="store_true",
+                        help="build with the ASAP7 macro models")
+    args = parser.parse_args()
+
+    cases, suites = select(args.only)
+    if not cases and not suites:
+        print("no case selected")
+        print("0 passed, 1 failed")
+        return 1
+    if os.path.exists(TIMING):
+        os.remove(TIMING)
+    failures = run_all(cases, suites, args.jobs, args.macros)
+    return 1 if verdicts(list(suites) + list(cases), failures) else 0
 
 
 if __name__ == "__main__":
