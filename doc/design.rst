@@ -162,9 +162,10 @@ adjacent channel, where the DPD cannot remove it and it adds to the ACLR. We
 keep the adjacent-channel power of the CFR output under -55 dBc, 10 dB below
 the ACLR requirement.
 
-Both thresholds are 7.45 dB above the input RMS, just under the PAPR target,
-because the samples that the CFR leaves reach about 0.04 dB above the stage 2
-threshold. Stage 1 has gain 16917 (70 % of full cancellation) and stage 2
+Both thresholds are 7.45 dB above the input RMS, just under the PAPR target.
+The PAPR is taken against the mean power of the output, which the CFR lowers
+by about 0.04 dB, so the PAPR comes out about 0.04 dB above the thresholds.
+The samples left above T2 add less than 0.005 dB at the 0.01 % point. Stage 1 has gain 16917 (70 % of full cancellation) and stage 2
 has 24167. Stage 1 then takes most of each excess and stage 2 the rest, so
 two close peaks are not both cancelled in full from their original heights.
 The window is 2. Windows 1 and 4 give the same figures on this signal,
@@ -215,6 +216,18 @@ than the target case. The EVM and ACLR columns are defined there. T2 is
      - 2.59
      - 2.60
      - -51.9
+   * - Least squares, 99.2 / 110 MHz
+     - gain 16917, T1 = T2
+     - 7.50
+     - 2.54
+     - 2.57
+     - -48.5
+   * - Least squares, 99.2 / 114 MHz
+     - gain 16917, T1 = T2
+     - 7.50
+     - 2.49
+     - 2.54
+     - -46.6
    * - Least squares, 99.2 / 120 MHz
      - gain 16917, T1 = T2
      - 7.50
@@ -224,9 +237,139 @@ than the target case. The EVM and ACLR columns are defined there. T2 is
 
 At the same adjacent-channel power, every pulse shape we tried gives the
 same EVM within about 0.03 %, and the stage settings move it by less than
-that. Only the last row meets the EVM target, and it fails the ACLR
-requirement before the PA adds anything. The table is printed by
-``python3 dv/tests/cases_cfr.py --sweep``.
+that. The EVM only falls as the adjacent-channel power of the CFR output
+rises. The last two rows meet the EVM target. The 99.2 / 114 MHz pulse stays
+inside the -45 dBc allowed for the CFR output alone, but it uses up most of
+the room that the DPD needs (see EVM budget below), and the 99.2 / 120 MHz
+pulse fails the ACLR requirement before the PA adds anything. The table is
+printed by ``python3 dv/tests/cases_cfr.py --sweep``.
+
+EVM budget
+~~~~~~~~~~
+
+To see where the CFR-added EVM comes from, the model has a float
+counterpart of the two stages (``cfr_stage_ideal``). It takes the excess
+exactly and sums the pulses in floating point. As options, it gives every
+qualified sample its own pulse instead of one per block, has any number of
+generators, and takes the excess of a peak after the pulses already in
+flight have been subtracted. We start from float cancellation with a pulse
+that keeps all of its energy inside the carriers, and then add the
+properties of the block one at a time until we reach the bit-accurate block.
+The squared EVM that a step adds is its part of the error, so the parts sum
+to the squared EVM of the block.
+
+The table is for the worst carrier of the CFR target record (the upper
+carrier of chain 1) with the recommended pulse and settings. The band EVM
+and ACLR are those of the same chain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Part of the error
+     - PAPR (dB)
+     - EVM on the carrier (%)
+     - Part (%²)
+     - EVM over the band (%)
+     - ACLR (dBc)
+   * - Float cancellation, every peak, unlimited generators, excess after
+       the pulses in flight, 2,047-tap pulse flat to 98.14 MHz and zero
+       from 99.14 MHz, thresholds 7.456 dB above the input RMS
+     - Floor at a PAPR of 7.5 dB
+     - 7.500
+     - 2.600
+     - 6.759
+     - 2.581
+     - -85.0
+   * - Thresholds lowered to 7.45 dB
+     - Residual samples and margin below 7.5 dB
+     - 7.494
+     - 2.610
+     - +0.054
+     - 2.592
+     - -85.0
+   * - Recommended 128-tap pulse
+     - Pulse truncation and out-of-band residue
+     - 7.491
+     - 2.558
+     - -0.271
+     - 2.549
+     - -57.1
+   * - Excess taken from the stage input
+     - Over-cancellation
+     - 7.492
+     - 2.558
+     - +0.002
+     - 2.550
+     - -57.1
+   * - One peak per two-beat block
+     - Missed peaks
+     - 7.492
+     - 2.558
+     - +0.000
+     - 2.550
+     - -57.1
+   * - Six generators per stage
+     - Dropped peaks
+     - 7.492
+     - 2.558
+     - +0.000
+     - 2.550
+     - -57.1
+   * - Bit-accurate block
+     - Arithmetic of excess and pulse
+     - 7.492
+     - 2.558
+     - +0.001
+     - 2.550
+     - -57.1
+
+The parts sum to 6.54 %², an EVM of 2.558 %. The table is printed by
+``python3 dv/tests/cases_cfr.py --budget``, which also gives the floor of
+the other seven carriers and the hard clip below.
+
+Almost all of the error is the floor. A cancellation that keeps its error
+inside the carriers removes each peak with a pulse about five samples wide,
+which lowers the samples around the peak as well, and all of that energy
+lands on the subcarriers. On this carrier the floor alone is 2.60 %, and it
+is above 2.5 % on three of the eight carriers of the record (2.52 to
+2.60 %). A hard clip at T2 adds only 1.17 % to this carrier, but it puts the
+rest of its error across the whole 983 MHz (ACLR -41.4 dBc), so it is no
+floor for a CFR.
+
+The threshold step is the margin we leave below the PAPR target. The PAPR
+sits up to 0.045 dB above the thresholds. Of this, 0.040 dB is the drop of
+the mean output power, which every CFR causes because it removes power at
+the peaks. Samples left above T2 add at most 0.004 dB at the 0.01 % point,
+and the settings keep the rest as margin.
+
+The recommended pulse is the one part that lowers the EVM. Its transition
+band runs from 93 to 107 MHz, so part of every pulse falls beyond the
+carrier edges, where no subcarrier sees it. The price is an adjacent-channel
+power of -57.1 dBc instead of -85 dBc.
+
+Over-cancellation, missed peaks, drops and the integer arithmetic add
+0.003 %² together, less than 0.001 % of EVM. Each stage cancels 920 to 980
+peaks in the 528,000 samples of a chain, so two peaks seldom meet in one
+block, and at most five of the six generators are busy at once. The
+few drops (at most one per stage and chain) are second peaks in a block.
+Stage 1 takes 70 % of each excess and stage 2 cancels what is left, so the
+overlap of close pulses costs almost nothing.
+
+The budget therefore leaves nothing for a change of the search or the
+allocation. One peak per beat, an excess scaled by the pulses in flight and
+a stage 2 without residual samples would together recover at most the
+threshold and over-cancellation steps (0.056 %²), which takes this carrier
+from 2.558 % to about 2.547 %. We keep the RTL as it is. The only
+part large enough to reach the target is the out-of-band residue of the
+pulse, about 0.3 %² more of it. The sweep above shows its price. The
+99.2 / 114 MHz pulse reaches 2.43 % on the target record and 2.49 % on the
+sweep records, with the CFR output at -46.6 dBc in the adjacent channel at
+worst. The DPD cannot remove power that is already in its input, and the
+closed loop meets -45 dBc at the PA output by 0.45 dB, so by power addition
+such a pulse would leave the PA output near -43 dBc (an estimate, the loop
+was not run with it). We keep the recommended pulse, and the EVM target stays
+open at 2.56 %.
 
 Actuator
 --------

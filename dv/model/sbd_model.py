@@ -239,6 +239,64 @@ def cfr_stage(x, enable, thr, gain, window, pulse):
     return y, drops, result
 
 
+CORDIC_GAIN = float(np.prod(np.sqrt(1 + 0.25 ** np.arange(16))))
+
+
+def cfr_stage_ideal(x, thr, gain, window, pulse, per_block=False, gens=None, in_flight=False,
+                    peak_tap=PEAK_TAP):
+    """Float counterpart of cfr_stage with settings fixed over the record.
+
+    x is complex or (S, 2). Every qualified sample gets a pulse unless
+    per_block picks one per block, gens limits the generators as in the
+    block, and in_flight takes the excess of the peak after the pulses
+    already placed. The excess is exact. The pulse is (N, 2) in units of
+    2^-15, any length, with its peak at peak_tap.
+    Returns y (complex) and the number of pulses.
+    """
+    x = np.asarray(x)
+    if not np.iscomplexobj(x):
+        x = x[..., 0].astype(float) + 1j * x[..., 1]
+    pulse = np.asarray(pulse, float)
+    h = (pulse[:, 0] + 1j * pulse[:, 1]) / 32768.0
+    scale = gain * CORDIC_GAIN ** 2 / 65536.0
+
+    # Qualification
+    p = np.abs(x) ** 2
+    pad = np.concatenate([np.zeros(4), p, np.zeros(4)])
+    n = len(p)
+    q = p > float(thr) ** 2
+    for k in range(1, window + 1):
+        q &= (p > pad[4 - k:4 - k + n]) & (p >= pad[4 + k:4 + k + n])
+
+    # Picks
+    if per_block:
+        blocks = n // 6
+        qb = q[:6 * blocks].reshape(blocks, 6)
+        pick = np.argmax(np.where(qb, p[:6 * blocks].reshape(blocks, 6), -1), axis=1)
+        picked = [6 * j + int(pick[j]) for j in np.nonzero(qb.any(axis=1))[0]]
+    else:
+        picked = [int(i) for i in np.nonzero(q)[0]]
+    if gens is not None:
+        free_from = [0] * gens
+        kept = []
+        for position in picked:
+            block = position // 6
+            gen = next((k for k in range(gens) if free_from[k] <= block), None)
+            if gen is not None:
+                free_from[gen] = block + GEN_BLOCKS
+                kept.append(position)
+        picked = kept
+
+    # Pulses, with S[m] the sum at sample m - peak_tap
+    S = np.zeros(n + len(h), complex)
+    for position in picked:
+        peak = x[position] - S[position + peak_tap] if in_flight else x[position]
+        excess = max(abs(peak) - thr, 0.0)
+        if excess > 0:
+            S[position:position + len(h)] += scale * excess * peak / abs(peak) * h
+    return x - S[peak_tap:peak_tap + n], len(picked)
+
+
 def act_index(p, s):
     """Table entry i and fraction f for power p and index shift s."""
     v = np.asarray(p, np.int64) << np.asarray(s, np.int64)

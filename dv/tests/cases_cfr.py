@@ -19,14 +19,15 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
 PAPR_TARGET_DB = 7.5
 EVM_TARGET = 0.025
+ACLR_TARGET_DBC = -45.0
 
 
 # PAPR and EVM target
 
-# Both thresholds sit just under the PAPR target, because the samples that the
-# CFR leaves reach about 0.04 dB above the stage 2 threshold. Stage 1 cancels
-# 70 % of each excess and stage 2 the rest, so that two close peaks are not
-# both cancelled in full from their original heights.
+# Both thresholds sit just under the PAPR target, because the CFR lowers the
+# mean output power by about 0.04 dB and the PAPR is taken against the output.
+# Stage 1 cancels 70 % of each excess and stage 2 the rest, so that two close
+# peaks are not both cancelled in full from their original heights.
 TARGET_RMS = 0.32
 TARGET_THRESHOLD_DB = 7.45
 TARGET_GAIN1 = round(0.7 * sm.GAIN_UNITY)
@@ -100,6 +101,7 @@ def cfr_target():
     papr = max(f["papr"] for f in figures)
     evm_carriers = max(max(f["evm_carriers"]) for f in figures)
     evm_band = max(f["evm_band"] for f in figures)
+    worst_aclr = max(f["aclr"] for f in figures)
     lines = [f"cfr_target: T1 = T2 = {threshold} ({TARGET_THRESHOLD_DB} dB above an input RMS "
              f"of {TARGET_RMS}), gains {TARGET_GAIN1} and {TARGET_GAIN2}, window {TARGET_WINDOW}, "
              f"carrier pulse, actuator bypass"]
@@ -111,7 +113,8 @@ def cfr_target():
                      f"{f['samples']} samples")
     lines.append(f"worst: PAPR {papr:.2f} dB (target {PAPR_TARGET_DB}), EVM on the subcarriers "
                  f"{100 * evm_carriers:.2f} % (target {100 * EVM_TARGET:.1f}), "
-                 f"over the band {100 * evm_band:.2f} %")
+                 f"over the band {100 * evm_band:.2f} %, ACLR {worst_aclr:.1f} dBc "
+                 f"(target {ACLR_TARGET_DBC:.0f})")
     os.makedirs(os.path.join(ROOT, "build"), exist_ok=True)
     with open(os.path.join(ROOT, "build", "cfr_target.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -119,7 +122,7 @@ def cfr_target():
     # The runner copies the first docstring line into meta.txt
     cfr_target.__doc__ = (f"Both CFR stages on 2 x 100 MHz OFDM, worst chain PAPR {papr:.2f} dB "
                           f"at 0.01 %, EVM {100 * evm_carriers:.2f} % on the subcarriers")
-    cfr_target.figures = (papr, evm_carriers, evm_band)
+    cfr_target.figures = (papr, evm_carriers, evm_band, worst_aclr)
     cfr_target.lines = lines
     return case
 
@@ -154,12 +157,15 @@ def sweep():
     hann = ("Hann-windowed sinc, 100 MHz", wf.cfr_pulse())
     carrier = ("least squares 93 / 107 MHz", wf.carrier_pulse())
     edge = ("least squares 99.2 / 107 MHz", wf.carrier_pulse(99.2e6, 107e6, 3.0))
+    near = ("least squares 99.2 / 110 MHz", wf.carrier_pulse(99.2e6, 110e6))
+    middle = ("least squares 99.2 / 114 MHz", wf.carrier_pulse(99.2e6, 114e6))
     wide = ("least squares 99.2 / 120 MHz", wf.carrier_pulse(99.2e6, 120e6))
     unity = sm.GAIN_UNITY
     points = [hann + (unity, 2, 0.0), carrier + (unity, 2, 0.0),
               carrier + (TARGET_GAIN1, 2, 0.0), carrier + (TARGET_GAIN1, 1, 0.0),
               carrier + (TARGET_GAIN1, 4, 0.0), carrier + (TARGET_GAIN1, 2, 0.3),
-              edge + (TARGET_GAIN1, 2, 0.0), wide + (TARGET_GAIN1, 2, 0.0)]
+              edge + (TARGET_GAIN1, 2, 0.0), near + (TARGET_GAIN1, 2, 0.0),
+              middle + (TARGET_GAIN1, 2, 0.0), wide + (TARGET_GAIN1, 2, 0.0)]
     print(f"worst of {len(SWEEP_SEEDS)} records of {SWEEP_SAMPLES} samples, T2 at "
           f"{TARGET_THRESHOLD_DB} dB, gain 2 {TARGET_GAIN2}")
     print("pulse, gain 1, window, T1 - T2 dB: PAPR dB, EVM on the subcarriers %, "
@@ -169,6 +175,126 @@ def sweep():
             name, _, gain1, window, offset_db = item
             print(f"{name}, {gain1}, {window}, {offset_db}: {worst[0]:.2f}, "
                   f"{100 * worst[1]:.2f}, {100 * worst[2]:.2f}, {worst[3]:.1f}")
+
+
+# EVM budget against the float counterpart of the block
+
+# A pulse confined to the two carriers (occupied from 0.86 to 99.14 MHz off
+# centre), long enough to leave nothing of note outside them
+FLOOR_TAPS = 2047
+FLOOR_EDGE = 99.14e6
+FLOOR_TRANSITION = 1.0e6
+
+BUDGET_ROWS = [
+    ("floor", "Float cancellation, pulse inside the carriers, threshold for a PAPR of 7.50 dB"),
+    ("threshold", "Thresholds at 7.45 dB above the input RMS"),
+    ("pulse", "Recommended 128-tap pulse"),
+    ("over", "Excess taken from the stage input, not after the pulses in flight"),
+    ("block", "One peak per two-beat block"),
+    ("drops", "Six generators per stage"),
+    ("bit", "Bit-accurate block"),
+]
+
+
+def floor_pulse():
+    from scipy import signal
+    h = signal.firls(FLOOR_TAPS, [0, FLOOR_EDGE - FLOOR_TRANSITION, FLOOR_EDGE, wf.FS / 2],
+                     [1, 1, 0, 0], fs=wf.FS)
+    h *= 32768 / h[FLOOR_TAPS // 2]
+    return np.stack([h, np.zeros_like(h)], axis=-1)
+
+
+def budget_chain(chain):
+    """EVM of every budget row on one target record, with the block's own block alignment."""
+    threshold = db_above(TARGET_RMS, TARGET_THRESHOLD_DB)
+    pulse = wf.carrier_pulse()
+    program = Program()
+    for k in range(CHAINS):
+        load_pulse(program, k, pulse)
+        setup_cfr(program, k, threshold, threshold, TARGET_WINDOW, TARGET_GAIN1, TARGET_GAIN2)
+    wave, symbols = target_wave(3 * TARGET_BEATS, 80 + chain, chain)
+    carriers = [(centre, windows) for centre, windows, _ in symbols]
+    lead = 6 * ((3 * program.cycle + 5) // 6)
+    tail = (-(lead + len(wave))) % 6
+    x = np.concatenate([np.zeros((lead, 2), np.int64), wave, np.zeros((tail, 2), np.int64)])
+    gains = (TARGET_GAIN1, TARGET_GAIN2)
+
+    def ideal(thr, h, peak_tap=sm.PEAK_TAP, **options):
+        y = x
+        for gain in gains:
+            y, _ = sm.cfr_stage_ideal(y, thr, gain, TARGET_WINDOW, h, peak_tap=peak_tap,
+                                      **options)
+        return y[lead:lead + len(wave)]
+
+    def figures(y):
+        y = aclr.to_complex(y)
+        spectrum = aclr.aclr(y)
+        return {"papr": aclr.papr(y), "carriers": evm.nr_evm(wave, y, carriers),
+                "band": aclr.evm(wave, y),
+                "aclr": max(spectrum["lower_dbc"], spectrum["upper_dbc"])}
+
+    rows = {}
+    long_pulse = floor_pulse()
+    rows["threshold"] = figures(ideal(threshold, long_pulse, FLOOR_TAPS // 2, in_flight=True))
+    floor_thr = threshold * 10 ** ((PAPR_TARGET_DB - rows["threshold"]["papr"]) / 20)
+    rows["floor"] = figures(ideal(floor_thr, long_pulse, FLOOR_TAPS // 2, in_flight=True))
+    rows["pulse"] = figures(ideal(threshold, pulse, in_flight=True))
+    rows["over"] = figures(ideal(threshold, pulse))
+    rows["block"] = figures(ideal(threshold, pulse, per_block=True))
+    rows["drops"] = figures(ideal(threshold, pulse, per_block=True, gens=sm.GENS))
+    blocks = len(x) // 6
+    ones = np.ones(blocks, np.int64)
+    y = x
+    for gain in gains:
+        y, _, _ = sm.cfr_stage(y, ones, threshold * ones, gain * ones, TARGET_WINDOW * ones, pulse)
+    y = y[lead:lead + len(wave)]
+    rows["bit"] = figures(y)
+
+    # Where the PAPR of the block sits above its threshold
+    power_in = np.mean(sm.power(wave))
+    power_out = np.mean(sm.power(y))
+    top = np.quantile(sm.power(y), 1 - 1e-4)
+    rows["bit"]["power_drop"] = 10 * np.log10(power_in / power_out)
+    rows["bit"]["residual"] = 10 * np.log10(top / threshold ** 2)
+
+    # A hard clip for comparison, which spreads its error over the whole band
+    xc = aclr.to_complex(x)
+    magnitude = np.maximum(np.abs(xc), 1.0)
+    rows["clip"] = figures(np.where(magnitude > threshold, xc * threshold / magnitude, xc)
+                           [lead:lead + len(wave)])
+    rows["floor"]["threshold_db"] = TARGET_THRESHOLD_DB + 20 * np.log10(floor_thr / threshold)
+    return chain, rows
+
+
+def budget():
+    from concurrent.futures import ProcessPoolExecutor
+    with ProcessPoolExecutor(max_workers=2) as pool:
+        chains = dict(pool.map(budget_chain, range(CHAINS)))
+    chain, carrier = max(((k, c) for k in range(CHAINS) for c in range(2)),
+                         key=lambda kc: chains[kc[0]]["bit"]["carriers"][kc[1]])
+    rows = chains[chain]
+    side = ("lower", "upper")[carrier]
+    print(f"worst carrier: chain {chain}, {side} carrier; EVM in %, EVM squared in % squared")
+    print("row: PAPR dB, EVM on the carrier, change of EVM squared, EVM over the band, ACLR dBc")
+    before = 0.0
+    for key, text in BUDGET_ROWS:
+        f = rows[key]
+        now = (100 * f["carriers"][carrier]) ** 2
+        print(f"{text}: {f['papr']:.3f}, {np.sqrt(now):.3f}, {now - before:+.3f}, "
+              f"{100 * f['band']:.3f}, {f['aclr']:.1f}")
+        before = now
+    clip = rows["clip"]
+    print(f"hard clip at T2 for comparison: {clip['papr']:.3f}, "
+          f"{100 * clip['carriers'][carrier]:.3f}, {100 * clip['band']:.3f}, {clip['aclr']:.1f}")
+    for k in range(CHAINS):
+        bit = chains[k]["bit"]
+        floor = chains[k]["floor"]
+        print(f"chain {k}: floor threshold {floor['threshold_db']:.3f} dB, floor EVM "
+              f"{100 * floor['carriers'][0]:.3f} / {100 * floor['carriers'][1]:.3f} %, "
+              f"bit-accurate EVM {100 * bit['carriers'][0]:.3f} / "
+              f"{100 * bit['carriers'][1]:.3f} %, "
+              f"output power {bit['power_drop']:.3f} dB below the input, 0.01 % point "
+              f"{bit['residual']:.4f} dB above T2")
 
 
 # Random overload
@@ -370,9 +496,12 @@ if __name__ == "__main__":
     if sys.argv[1:] == ["--sweep"]:
         sweep()
         sys.exit(0)
+    if sys.argv[1:] == ["--budget"]:
+        budget()
+        sys.exit(0)
     cfr_target()
-    papr, evm_carriers, evm_band = cfr_target.figures
+    papr, evm_carriers, evm_band, worst_aclr = cfr_target.figures
     print("\n".join(cfr_target.lines))
-    met = papr <= PAPR_TARGET_DB and evm_carriers <= EVM_TARGET
+    met = papr <= PAPR_TARGET_DB and evm_carriers <= EVM_TARGET and worst_aclr <= ACLR_TARGET_DBC
     print("1 passed, 0 failed" if met else "0 passed, 1 failed")
     sys.exit(0 if met else 1)
