@@ -354,7 +354,11 @@ peaks in the 528,000 samples of a chain, so two peaks seldom meet in one
 block, and at most five of the six generators are busy at once. The
 few drops (at most one per stage and chain) are second peaks in a block.
 Stage 1 takes 70 % of each excess and stage 2 cancels what is left, so the
-overlap of close pulses costs almost nothing.
+overlap of close pulses costs almost nothing. The bit-accurate output lies
+within 4 LSB of its float counterpart (one peak per block, six generators)
+on every sample of chains 0, 1 and 3. On chain 2 the float counterpart
+cancels one more stage 2 peak, which sits at the threshold, and 119 samples
+around it differ by more.
 
 The budget therefore leaves nothing for a change of the search or the
 allocation. One peak per beat, an excess scaled by the pulses in flight and

@@ -184,6 +184,7 @@ def sweep():
 FLOOR_TAPS = 2047
 FLOOR_EDGE = 99.14e6
 FLOOR_TRANSITION = 1.0e6
+BUDGET_LSB = 4
 
 BUDGET_ROWS = [
     ("floor", "Float cancellation, pulse inside the carriers, threshold for a PAPR of 7.50 dB"),
@@ -241,7 +242,8 @@ def budget_chain(chain):
     rows["pulse"] = figures(ideal(threshold, pulse, in_flight=True))
     rows["over"] = figures(ideal(threshold, pulse))
     rows["block"] = figures(ideal(threshold, pulse, per_block=True))
-    rows["drops"] = figures(ideal(threshold, pulse, per_block=True, gens=sm.GENS))
+    counterpart = ideal(threshold, pulse, per_block=True, gens=sm.GENS)
+    rows["drops"] = figures(counterpart)
     blocks = len(x) // 6
     ones = np.ones(blocks, np.int64)
     y = x
@@ -249,6 +251,10 @@ def budget_chain(chain):
         y, _, _ = sm.cfr_stage(y, ones, threshold * ones, gain * ones, TARGET_WINDOW * ones, pulse)
     y = y[lead:lead + len(wave)]
     rows["bit"] = figures(y)
+
+    # A peak within an LSB of the threshold can be picked by one of the two only
+    distance = np.abs(aclr.to_complex(y) - counterpart)
+    rows["bit"]["apart"] = int(np.sum(distance > BUDGET_LSB))
 
     # Where the PAPR of the block sits above its threshold
     power_in = np.mean(sm.power(wave))
@@ -294,7 +300,8 @@ def budget():
               f"bit-accurate EVM {100 * bit['carriers'][0]:.3f} / "
               f"{100 * bit['carriers'][1]:.3f} %, "
               f"output power {bit['power_drop']:.3f} dB below the input, 0.01 % point "
-              f"{bit['residual']:.4f} dB above T2")
+              f"{bit['residual']:.4f} dB above T2, {bit['apart']} samples more than "
+              f"{BUDGET_LSB} LSB from the float counterpart")
 
 
 # Random overload
