@@ -367,9 +367,8 @@ threshold and over-cancellation steps (0.056 %²), which takes this carrier
 from 2.558 % to about 2.547 %. We keep the RTL as it is. The only
 part large enough to reach the target is the out-of-band residue of the
 pulse, about 0.3 %² more of it. The sweep above shows its price. The
-99.2 / 114 MHz pulse reaches 2.43 % on the target record and 2.49 % on the
-sweep records, with the CFR output at -46.6 dBc in the adjacent channel at
-worst. The DPD cannot remove power that is already in its input, and the
+99.2 / 114 MHz pulse reaches 2.49 % on the sweep records, with the CFR
+output at -46.6 dBc in the adjacent channel at worst. The DPD cannot remove power that is already in its input, and the
 closed loop meets -45 dBc at the PA output by 0.45 dB, so by power addition
 such a pulse would leave the PA output near -43 dBc (an estimate, the loop
 was not run with it). We keep the recommended pulse, and the EVM target stays
