@@ -165,12 +165,13 @@ the ACLR requirement.
 Both thresholds are 7.45 dB above the input RMS, just under the PAPR target.
 The PAPR is taken against the mean power of the output, which the CFR lowers
 by about 0.04 dB, so the PAPR comes out about 0.04 dB above the thresholds.
-The samples left above T2 add less than 0.005 dB at the 0.01 % point. Stage 1 has gain 16917 (70 % of full cancellation) and stage 2
-has 24167. Stage 1 then takes most of each excess and stage 2 the rest, so
-two close peaks are not both cancelled in full from their original heights.
-The window is 2. Windows 1 and 4 give the same figures on this signal,
-because the samples run at five times the signal bandwidth and every peak is
-several samples wide.
+The samples left above T2 add less than 0.005 dB at the 0.01 % point.
+Stage 1 has gain 16917 (70 % of full cancellation) and stage 2 has 24167.
+Stage 1 then takes most of each excess and stage 2 the rest, so two close
+peaks are not both cancelled in full from their original heights. The window
+is 2. Windows 1 and 4 give the same figures on this signal, because the
+samples run at five times the signal bandwidth and every peak is several
+samples wide.
 
 The table gives the worst figures over eight one-slot records of the CFR
 target signal (verification plan, section CFR target), made with other seeds
@@ -351,28 +352,28 @@ power of -57.1 dBc instead of -85 dBc.
 Over-cancellation, missed peaks, drops and the integer arithmetic add
 0.003 %² together, less than 0.001 % of EVM. Each stage cancels 920 to 980
 peaks in the 528,000 samples of a chain, so two peaks seldom meet in one
-block, and at most five of the six generators are busy at once. The
-few drops (at most one per stage and chain) are second peaks in a block.
-Stage 1 takes 70 % of each excess and stage 2 cancels what is left, so the
-overlap of close pulses costs almost nothing. The bit-accurate output lies
-within 4 LSB of its float counterpart (one peak per block, six generators)
-on every sample of chains 0, 1 and 3. On chain 2 the float counterpart
-cancels one more stage 2 peak, which sits at the threshold, and 119 samples
-around it differ by more.
+block, and at most five of the six generators are busy at once. The few
+drops (at most one per stage and chain) are second peaks in a block. Stage 1
+takes 70 % of each excess and stage 2 cancels what is left, so the overlap
+of close pulses costs almost nothing. The bit-accurate output lies within 4 LSB of
+its float counterpart (one peak per block, six generators) on every sample
+of chains 0, 1 and 3. On chain 2 the float counterpart cancels one more
+stage 2 peak, which sits at the threshold, and 119 samples around it differ
+by more.
 
 The budget therefore leaves nothing for a change of the search or the
 allocation. One peak per beat, an excess scaled by the pulses in flight and
 a stage 2 without residual samples would together recover at most the
 threshold and over-cancellation steps (0.056 %²), which takes this carrier
-from 2.558 % to about 2.547 %. We keep the RTL as it is. The only
-part large enough to reach the target is the out-of-band residue of the
-pulse, about 0.3 %² more of it. The sweep above shows its price. The
-99.2 / 114 MHz pulse reaches 2.49 % on the sweep records, with the CFR
-output at -46.6 dBc in the adjacent channel at worst. The DPD cannot remove power that is already in its input, and the
-closed loop meets -45 dBc at the PA output by 0.45 dB, so by power addition
-such a pulse would leave the PA output near -43 dBc (an estimate, the loop
-was not run with it). We keep the recommended pulse, and the EVM target stays
-open at 2.56 %.
+from 2.558 % to about 2.547 %. We keep the RTL as it is. The only part large
+enough to reach the target is the out-of-band residue of the pulse, about
+0.3 %² more of it. The sweep above shows its price. The 99.2 / 114 MHz pulse
+reaches 2.49 % on the sweep records, with the CFR output at -46.6 dBc in the
+adjacent channel at worst. The DPD cannot remove power that is already in
+its input, and the closed loop meets -45 dBc at the PA output by 0.45 dB, so
+by power addition such a pulse would leave the PA output near -43 dBc (an
+estimate, the loop was not run with it). We keep the recommended pulse, and
+the EVM target stays open at 2.56 %.
 
 Actuator
 --------
