@@ -333,7 +333,7 @@ Almost all of the error is the floor. A cancellation that keeps its error
 inside the carriers removes each peak with a pulse about five samples wide,
 which lowers the samples around the peak as well, and all of that energy
 lands on the subcarriers. On this carrier the floor alone is 2.60 %, and it
-is above 2.5 % on three of the eight carriers of the record (2.52 to
+is above 2.5 % on five of the eight carriers of the record (2.52 to
 2.60 %). A hard clip at T2 adds only 1.17 % to this carrier, but it puts the
 rest of its error across the whole 983 MHz (ACLR -41.4 dBc), so it is no
 floor for a CFR.
