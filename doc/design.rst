@@ -341,7 +341,7 @@ floor for a CFR.
 The threshold step is the margin we leave below the PAPR target. The PAPR
 sits up to 0.045 dB above the thresholds. Of this, 0.040 dB is the drop of
 the mean output power, which every CFR causes because it removes power at
-the peaks. Samples left above T2 add at most 0.004 dB at the 0.01 % point,
+the peaks. Samples left above T2 add less than 0.005 dB at the 0.01 % point,
 and the settings keep the rest as margin.
 
 The recommended pulse is the one part that lowers the EVM. Its transition
