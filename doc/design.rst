@@ -341,8 +341,8 @@ floor for a CFR.
 The threshold step is the margin we leave below the PAPR target. The PAPR
 sits up to 0.045 dB above the thresholds. Of this, 0.040 dB is the drop of
 the mean output power, which every CFR causes because it removes power at
-the peaks. Samples left above T2 add less than 0.005 dB at the 0.01 % point,
-and the settings keep the rest as margin.
+the peaks. Samples left above T2 add less than 0.005 dB at the 0.01 % point.
+The PAPR then stays 0.005 to 0.008 dB under the target as margin.
 
 The recommended pulse is the one part that lowers the EVM. Its transition
 band runs from 93 to 107 MHz, so part of every pulse falls beyond the
