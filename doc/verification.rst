@@ -254,7 +254,7 @@ least one slot of 14 whole symbols in it.
    * - ACLR
      - The adjacent-channel power of the CFR output, measured as in the
        adaptation cases.
-     - reported
+     - -45 dBc or better in both adjacent channels
 
 The reference is the CFR input, not the ideal constellation, so both EVM
 figures hold only what the CFR adds. The 2.5 % target is judged on the EVM
