@@ -192,7 +192,7 @@ clock root, and have not been run again since.
 
 | Issue | Reason |
 |---|---|
-| CFR-added EVM 2.56 % on the worst carrier | Target 2.5 %, judged on the demodulated subcarriers, best figure 2.56 % at a PAPR of 7.49 dB (2.55 % over the band). Three attempts: a sweep of thresholds, gains, windows and pulse widths, a least-squares pulse for the two carriers, and an EVM budget against a float counterpart of the same cancellation (design description, CFR section, EVM budget; `python3 dv/tests/cases_cfr.py --budget`). The budget puts almost all of the error in the floor of peak cancellation at the threshold: float cancellation with unlimited generators and a pulse kept inside the carriers gives 2.60 % on that carrier, and the search, allocation and arithmetic of the block add less than 0.01 %. So no change of the search or allocation can reach the target. A wider pulse (99.2/114 MHz) gives 2.49 % at a CFR output ACLR of -46.6 dBc, which would leave too little for the DPD, whose closed loop meets -45 dBc by 0.45 dB; it was not run in the loop. `cfr_target_figures` is a known failure. |
+| CFR-added EVM 2.56 % on the worst carrier | Target 2.5 %, judged on the demodulated subcarriers, best figure 2.56 % at a PAPR of 7.49 dB (2.55 % over the band). Three attempts: a sweep of thresholds, gains, windows and pulse widths, a least-squares pulse for the two carriers, and an EVM budget against a float counterpart of the same cancellation (design description, CFR section, EVM budget; `python3 dv/tests/cases_cfr.py --budget`). The budget puts almost all of the error in the floor of peak cancellation at the threshold: float cancellation with unlimited generators and a pulse kept inside the carriers gives 2.60 % on that carrier, and the search, allocation and arithmetic of the block add 0.003 %² to the squared EVM. So no change of the search or allocation can reach the target. A wider pulse (99.2/114 MHz) gives 2.49 % at a CFR output ACLR of -46.6 dBc, which would leave too little for the DPD, whose closed loop meets -45 dBc by 0.45 dB; it was not run in the loop. `cfr_target_figures` is a known failure. |
 | Rollbacks after convergence | In `loop_adapt`, 7 of the 12 iterations after the first round are rolled back, even with the verify margin raised to 0.848 from the measured spread. The cause is the refinement, not the spread: it converges to the unloaded least-squares solution, which has very large components along the near-null directions of the Gram matrix, so coefficients reach the 18-bit limit and the new tables are 31 to 57 times worse in the model (`verify_refined_tables`). The rollbacks are therefore right, and the tables in use stay good, but the later iterations gain nothing. The check `kept_after_convergence` is reported as a known failing check inside `loop_adapt`. A fix (refining the loaded system, or limiting the update) changes the agreed refinement. |
 | Verify spread on a chain with index shift 1 | With unchanged tables, 1.8 % of verify pairs on that chain exceed the margin. Three standard deviations would need a margin of 1.40, and the register holds values below 1.0. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
