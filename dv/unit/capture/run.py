@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Unit test of sbd_capture: capture, discard rules, alignment and the aligned reader."""
+import fcntl
 import os
 import subprocess
 import sys
@@ -8,7 +9,7 @@ import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
-# The edge run builds apart, as both runs may build at the same time
+BENCH = os.path.join(ROOT, "build", "capture")
 BUILD = os.path.join(ROOT, "build", "capture_edges" if "--edges" in sys.argv[1:] else "capture")
 sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")]
 
@@ -40,10 +41,15 @@ def check(name, ok, detail=""):
 
 
 def build():
+    """One build for both runs, which may start side by side: the first builds, the other waits."""
     sources = [os.path.join(ROOT, "rtl", f) for f in RTL]
     sources += [os.path.join(ROOT, "dv", "checkers", "sbd_capture_checker.sv"),
                 os.path.join(HERE, "tb_sbd_capture.sv")]
-    return verilator_build(ROOT, BUILD, "tb_sbd_capture", sources) is not None
+    os.makedirs(BENCH, exist_ok=True)
+    os.makedirs(BUILD, exist_ok=True)
+    with open(os.path.join(BENCH, "build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return verilator_build(ROOT, BENCH, "tb_sbd_capture", sources) is not None
 
 
 # Stimulus
@@ -146,7 +152,7 @@ def simulate(name, commands):
     with open(cmd_path, "w") as f:
         f.write("\n".join(commands) + "\n")
     with open(os.path.join(BUILD, f"{name}.log"), "w") as log:
-        rc = subprocess.call([os.path.join(BUILD, "obj", "Vtb_sbd_capture"), f"+cmd={cmd_path}",
+        rc = subprocess.call([os.path.join(BENCH, "obj", "Vtb_sbd_capture"), f"+cmd={cmd_path}",
                               f"+out={out_path}", "+verilator+rand+reset+2",
                               f"+verilator+seed+{abs(hash(name)) % 100000 + 1}"],
                              stdout=log, stderr=subprocess.STDOUT, timeout=600)
