@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Closed-loop cases: sbd_dpd between OFDM sources and the PA and receiver models."""
 import argparse
+import contextlib
 import fcntl
+import functools
 import glob
+import io
+import json
 import os
-import subprocess
 import sys
-import time
 
 import numpy as np
 
@@ -138,12 +140,37 @@ class Script(Program):
 
 def stimulus(chain, tdd=None):
     """One period of the clean drive signal of a chain, as beats, and tvalid."""
-    iq = wf.ofdm_2x100(3 * PERIOD, rms=DRIVE_RMS, seed=SEEDS[chain], filtered=True)
     valid = np.ones(PERIOD, bool)
     if tdd:
         period, on = tdd
         valid = np.arange(PERIOD) % period < on
-    return wf.to_beats(iq), valid
+    return drive_beats(chain).astype(np.int64), valid
+
+
+@functools.cache
+def drive_beats(chain):
+    """The OFDM drive of a chain, made by the first suite of a test run that needs it.
+
+    It takes about a second a chain, and every closed-loop case needs all
+    four, so the beats are kept in the build folder for one test run (one
+    process group) and in memory for the rest of the process.
+    """
+    key = json.dumps([os.getpgid(0), SEEDS[chain], DRIVE_RMS, PERIOD])
+    folder = os.path.join(BUILD, "stimulus")
+    os.makedirs(folder, exist_ok=True)
+    path = os.path.join(folder, f"drive{chain}.npz")
+    with open(os.path.join(folder, f"drive{chain}.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.exists(path):
+            with np.load(path) as saved:
+                if str(saved["key"]) == key:
+                    return saved["beats"]
+        iq = wf.ofdm_2x100(3 * PERIOD, rms=DRIVE_RMS, seed=SEEDS[chain], filtered=True)
+        beats = wf.to_beats(iq).astype(np.int16)
+        with open(path + ".part", "wb") as handle:
+            np.savez(handle, key=key, beats=beats)
+        os.replace(path + ".part", path)
+    return beats
 
 
 def write_stimulus(folder, chain, beats, valid):
@@ -279,14 +306,10 @@ def write_case(name, script, stimulus=stimulus):
 def simulate(binary, folder, name, plusargs=(), timeout=SIM_TIMEOUT):
     command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
                "+verilator+quiet", *plusargs]
-    start = time.time()
-    try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
-                                timeout=timeout)
-        log = result.stdout + result.stderr
-    except subprocess.TimeoutExpired:
+    code, log, cpu, elapsed = run.run_timed(command, timeout=timeout, cwd=ROOT)
+    run.record_time("loop", name, cpu, elapsed)
+    if code is None:
         log = f"FAIL {name} timeout after {timeout} s\n"
-    elapsed = time.time() - start
     with open(os.path.join(folder, "sim.log"), "w") as handle:
         handle.write(log)
     verdict = next((line for line in log.splitlines() if line.startswith(("PASS", "FAIL"))),
@@ -295,6 +318,39 @@ def simulate(binary, folder, name, plusargs=(), timeout=SIM_TIMEOUT):
         errors = [line for line in log.splitlines() if "%Error" in line or "Assertion" in line]
         verdict = f"FAIL {name} " + (errors[0] if errors else "no verdict")
     return verdict, elapsed
+
+
+def shared(binary, name, key, compute):
+    """compute() once for all the suites of a test run that ask with the same name and key.
+
+    A calibration run is the same for every case of its file, and those cases
+    run as suites of their own side by side. The first to ask runs it under a
+    lock, and the others wait for it and take its result and its printed
+    checks. The result holds for the same binary and for one test run only
+    (one process group), so a coverage run always counts the calibration in
+    its own data.
+    """
+    folder = os.path.join(BUILD, "cases", name)
+    os.makedirs(folder, exist_ok=True)
+    binary_stat = os.stat(binary)
+    stamp = [os.getpgid(0), binary_stat.st_mtime_ns, binary_stat.st_size, key]
+    path = os.path.join(folder, "shared.json")
+    with open(os.path.join(folder, "shared.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.exists(path):
+            with open(path) as handle:
+                saved = json.load(handle)
+            if saved["stamp"] == stamp:
+                print(f"{name}: run by another suite of this test run")
+                print(saved["output"], end="")
+                return saved["result"]
+        output = io.StringIO()
+        with contextlib.redirect_stdout(output):
+            result = compute()
+        print(output.getvalue(), end="")
+        with open(path, "w") as handle:
+            json.dump({"stamp": stamp, "result": result, "output": output.getvalue()}, handle)
+    return result
 
 
 def case_arguments(parser, cases):
@@ -399,6 +455,14 @@ def read_answers(folder, script):
 
 def model_drive(beats):
     """Both CFR stages of the NumPy model on two periods, the second one returned."""
+    beats = np.asarray(beats, np.int64)
+    return cfr_drive(beats.tobytes(), beats.shape).copy()
+
+
+# Checks ask for the CFR output of the same drive many times in a case
+@functools.lru_cache(maxsize=8)
+def cfr_drive(data, shape):
+    beats = np.frombuffer(data, np.int64).reshape(shape)
     iq = np.concatenate([beats, beats]).reshape(-1, 2)
     blocks = len(iq) // 6
     for _ in range(2):

@@ -112,15 +112,11 @@ def captured_name(script, words):
     return first_beat + sm.ACT_NAME_OFS, matched
 
 
-_calibration = {}
+CALIBRATION = "bypass_edge_calibrate"
 
 
-def calibrate(binary, run):
-    """The name of the first captured beat from a run without a bypass write, once a process.
-
-    The calibration run has a folder of its own per case, as the cases may run side by side."""
-    if "result" in _calibration:
-        return _calibration["result"]
+def calibrate(binary):
+    """The name of the first captured beat from a run without a bypass write, once a test run."""
     script = edge_script()
     found = {}
 
@@ -135,9 +131,12 @@ def calibrate(binary, run):
             print(f"  verify capture before the commit holds names {name} to "
                   f"{name + VERIFY_BEATS - 1}, {name - script.go} cycles after the start")
 
-    failed = lc.run_script(binary, f"bypass_edge_calibrate_{run}", script, analyse)
-    _calibration["result"] = found.get("name"), failed
-    return _calibration["result"]
+    def calibration():
+        failed = lc.run_script(binary, CALIBRATION, script, analyse)
+        return found.get("name"), failed
+
+    return loop.shared(binary, CALIBRATION, script.text() + " ".join(lc.QUIET_RECEIVER),
+                       calibration)
 
 
 def check_run(script, run, first_name):
@@ -182,7 +181,7 @@ def check_run(script, run, first_name):
 
 
 def run_case(binary, run):
-    first_name, failed = calibrate(binary, run)
+    first_name, failed = calibrate(binary)
     if first_name is None:
         return ["calibration"] + failed
     script = edge_script(run, first_name)

@@ -270,13 +270,11 @@ def check_delay(check, tag, regs):
 
 # Calibration
 
-_calibration = {}
+CALIBRATION = "capture_edge_calibrate"
 
 
-def calibrate(binary, run):
-    """First captured cycle of every iteration without events, once a process."""
-    if "result" in _calibration:
-        return _calibration["result"]
+def calibrate(binary):
+    """First captured cycle of every iteration without events, once a test run."""
     script = calibration_script()
     found = {}
 
@@ -309,9 +307,12 @@ def calibrate(binary, run):
         check_select_changes(check, changes, starts, [start + first
                                                      for start, first in zip(starts, firsts)])
 
-    failed = lc.run_script(binary, f"capture_edge_calibrate_{run}", script, analyse)
-    _calibration["result"] = found.get("firsts"), failed
-    return _calibration["result"]
+    def calibration():
+        failed = lc.run_script(binary, CALIBRATION, script, analyse)
+        return found.get("firsts"), failed
+
+    return loop.shared(binary, CALIBRATION, script.text() + " ".join(lc.QUIET_RECEIVER),
+                       calibration)
 
 
 def check_run(script, run, first_cycles):
@@ -451,7 +452,7 @@ def run_keep(binary, name):
 def run_case(binary, run):
     if run == "align_kept":
         return run_keep(binary, "capture_align_kept")
-    firsts, failed = calibrate(binary, run)
+    firsts, failed = calibrate(binary)
     if firsts is None or len(firsts) != len(ITERATION_CHAINS):
         return ["calibration"] + failed
     script = edge_script(run, firsts)
