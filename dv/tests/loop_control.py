@@ -28,7 +28,9 @@ RESET_RETRY = 0x04000003
 REG_VERIFY_MARGIN = 0x070
 ERROR_VERIFY_MARGIN = 3277
 
-# The refinement runs inside the solve step, so it is stopped there with REFINE steps set
+# The refinement runs inside the solve step, so it is stopped there with REFINE steps set.
+# The other cases need none and run about 22,000 cycles an iteration shorter
+# without it.
 REFINE_STEPS = 12
 DUMP_BEATS = 2048
 SETTLE = 2 * sm.DP_LAT
@@ -124,14 +126,14 @@ def check_restored(check, name, group, coef, allowed=0):
 
 # Stop in every step
 
-def stop_script(steps):
+def stop_script(steps, refine=0):
     script = base_script()
     status = sm.chain_addr(CHAIN, sm.REG_ACT_STATUS)
     script.read(status, label=("before", "act_status"))
     settle_and_dump(script, "before")
     for step in steps:
         tag = STEP_NAMES[step]
-        start_single(script)
+        start_single(script, refine=refine)
         wait_step(script, tag, step)
         script.write(loop.REG_SEQ_CMD, loop.SEQ_STOP)
         script.read(REG_SEQ_STATUS, label=(tag, "stopping"))
@@ -197,7 +199,7 @@ def next_chain(current, mask):
 
 def mask_mode_script():
     script = base_script(chains=(0, 1, 2))
-    script.write(lc.REG_REFINE, REFINE_STEPS)
+    script.write(lc.REG_REFINE, 0)
     script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
     script.write(REG_SEQ_CTRL, loop.SEQ_CONTINUOUS | (FIRST_MASK << 8))
     script.write(loop.REG_SEQ_CMD, loop.SEQ_START)
@@ -302,7 +304,7 @@ def verify_script(kind):
         script.write(lc.REG_MU, SMALL_MU)
         script.write(REG_VERIFY_MARGIN, ERROR_VERIFY_MARGIN)
     script.write(REG_DISCARD_LOWPWR, 0)
-    start_single(script)
+    start_single(script, refine=0)
     step = lc.SEQ_STEP_GENERATE if kind == "discard_before" else lc.SEQ_STEP_COMMIT
     wait_step(script, "verify", step)
     if kind != "error":
@@ -383,7 +385,7 @@ RESET_READS = (("status", REG_SEQ_STATUS, 0), ("ctrl", REG_SEQ_CTRL, 0),
 def reset_script(step):
     tag = f"reset_{STEP_NAMES[step]}"
     script = base_script()
-    start_single(script)
+    start_single(script, refine=0)
     wait_step(script, tag, step)
     script.at(script.cycle + 64)
 
@@ -416,7 +418,7 @@ def check_reset(groups, check, windows, step):
 
 
 CASES = {
-    "control_stop_early": (lambda: stop_script(STOPS_EARLY),
+    "control_stop_early": (lambda: stop_script(STOPS_EARLY, REFINE_STEPS),
                            lambda g, c, w: check_stops(g, c, w, STOPS_EARLY)),
     "control_stop_late": (lambda: stop_script(STOPS_LATE),
                           lambda g, c, w: check_stops(g, c, w, STOPS_LATE)),

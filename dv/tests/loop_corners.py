@@ -171,6 +171,7 @@ def singular_coefficients(chain):
 
 def singular_script():
     script = base_script()
+    script.write(lc.REG_REFINE, 0)
     for chain in (ZERO_CHAIN, LOW_CHAIN, TDD_CHAIN, FULL_CHAIN):
         lc.prepare_chain(script, chain, lc.RESET_TAPS, 0, singular_coefficients(chain))
         read_coefficients(script, chain, f"written{chain}")
@@ -702,6 +703,7 @@ def verify_coefficients():
 
 def verify_script():
     script = base_script()
+    script.write(lc.REG_REFINE, 0)
     lc.prepare_chain(script, VERIFY_CHAIN, lc.RESET_TAPS, 0, verify_coefficients())
     script.write(REG_COMMIT_LEAD, 256)
     status = sm.chain_addr(VERIFY_CHAIN, sm.REG_ACT_STATUS)
