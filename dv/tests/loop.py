@@ -5,9 +5,11 @@ import contextlib
 import fcntl
 import functools
 import glob
+import hashlib
 import io
 import json
 import os
+import shutil
 import sys
 
 import numpy as np
@@ -174,10 +176,19 @@ def drive_beats(chain):
 
 
 def write_stimulus(folder, chain, beats, valid):
-    words = (beats[..., 1] & 0xFFFF) << 16 | (beats[..., 0] & 0xFFFF)
-    with open(os.path.join(folder, f"stim{chain}.hex"), "w") as handle:
-        for v, (w0, w1, w2) in zip(valid.tolist(), words.tolist()):
-            handle.write(f"{int(v)} {w2:08x}{w1:08x}{w0:08x}\n")
+    """The stimulus file of a chain, copied from a file of the same content when there is one."""
+    beats = np.asarray(beats, np.int64)
+    valid = np.asarray(valid, bool)
+    digest = hashlib.sha1(beats.tobytes() + valid.tobytes()).hexdigest()
+    made = os.path.join(BUILD, "stimulus", f"{digest}.hex")
+    if not os.path.exists(made):
+        os.makedirs(os.path.dirname(made), exist_ok=True)
+        words = (beats[..., 1] & 0xFFFF) << 16 | (beats[..., 0] & 0xFFFF)
+        with open(f"{made}.{os.getpid()}", "w") as handle:
+            for v, (w0, w1, w2) in zip(valid.tolist(), words.tolist()):
+                handle.write(f"{int(v)} {w2:08x}{w1:08x}{w0:08x}\n")
+        os.replace(f"{made}.{os.getpid()}", made)
+    shutil.copyfile(made, os.path.join(folder, f"stim{chain}.hex"))
 
 
 def setup_chains(script):
@@ -284,8 +295,10 @@ def build():
         fcntl.flock(lock, fcntl.LOCK_EX)
         sources = ["-f", "rtl/sbd.f"] + sorted(glob.glob("dv/checkers/*.sv", root_dir=ROOT))
         sources += ["dv/tb/tb_pa.sv", "dv/tb/tb_orx.sv", "dv/tb/tb_loop.sv", "dv/tb/tb_irq_log.sv"]
-        # The loop runs for millions of cycles: -O1 costs about 40 s more to build
-        # than -O0 and runs about six times faster
+        # Measured on one iteration of 250,000 cycles: -O1 runs ten times faster than
+        # -O0 for about 100 CPU-seconds more build, and -O2 runs no faster but builds
+        # five times longer. --threads 2 doubled the CPU time of the run without
+        # shortening it, so the model stays single-threaded.
         return run.verilator_build(ROOT, BUILD, "tb_loop", sources,
                                    "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
