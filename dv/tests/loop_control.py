@@ -40,7 +40,6 @@ ROTATIONS = tuple(range(16))
 ROTATION_SPACING = 4 * loop.PERIOD
 SMALL_MU = 0x0800
 RESET_LENGTH = 8
-SIM_TIMEOUT = 1800
 
 
 def old_coefficients():
@@ -446,7 +445,7 @@ def run_case(binary, name):
     def analyse(groups, check, folder):
         checker(groups, check, dict(zip(script.dump_tags, loop.read_dumps(folder))))
 
-    return lc.run_script(binary, name, script, analyse, timeout=SIM_TIMEOUT)
+    return lc.run_script(binary, name, script, analyse)
 
 
 if __name__ == "__main__":
