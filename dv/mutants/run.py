@@ -109,6 +109,8 @@ def main():
     args = parser.parse_args()
     outcomes = {}
     os.makedirs(WORK, exist_ok=True)
+    # The copies share one compiler cache, so each build compiles only what its fault changed
+    os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     tally = {}
     selected = [row for row in rows() if not args.only or row[0] in args.only]
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:

@@ -5,6 +5,7 @@ import fnmatch
 import glob
 import importlib
 import os
+import shutil
 import subprocess
 import sys
 import tempfile
@@ -218,7 +219,7 @@ def verilator_build(root, folder, top, sources, optimise=None):
             return binary
 
     os.makedirs(folder, exist_ok=True)
-    code, text, cpu, wall = run_timed(command, cwd=root)
+    code, text, cpu, wall = run_timed(command, cwd=root, env=compiler_cache(root))
     record_time("build", os.path.relpath(folder, root), cpu, wall)
     with open(os.path.join(folder, "build.log"), "w") as handle:
         handle.write(text)
@@ -230,6 +231,21 @@ def verilator_build(root, folder, top, sources, optimise=None):
     with open(stamp, "w") as handle:
         handle.write(" ".join(command))
     return binary
+
+
+def compiler_cache(root):
+    """Environment for a build that compiles through ccache when it is installed.
+
+    Most of the C++ of a bench is the same from one build to the next (the
+    mutant copies, a rebuild after a one-line change), so the compiler runs
+    only for the files that changed. Paths are taken relative to the tree, so
+    copies of the tree share the cache."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.setdefault("CCACHE_DIR", os.path.join(root, "build", "ccache"))
+        env.update(OBJCACHE="ccache", CCACHE_BASEDIR=os.path.realpath(root),
+                   CCACHE_NOHASHDIR="1")
+    return env
 
 
 def build_inputs(root, depend):
@@ -299,9 +315,6 @@ SUITES = {
     "loop_access": [sys.executable, "dv/tests/loop_access.py", "--only", "engine_access_rules"],
     "loop_refused_read": [sys.executable, "dv/tests/loop_access.py", "--only",
                           "engine_refused_read"],
-    "loop_corners": [sys.executable, "dv/tests/loop_corners.py"],
-    "loop_control": [sys.executable, "dv/tests/loop_control.py",
-                     "--skip", "control_stop_decide"],
     "loop_stop_decide": [sys.executable, "dv/tests/loop_control.py",
                          "--only", "control_stop_decide"],
     "loop_verify": [sys.executable, "dv/tests/loop_verify.py"],
@@ -345,15 +358,27 @@ GUARD_CASES = ("commit_steps", "commit_pending", "commit_lead", "commit_wait", "
 SUITES.update({f"loop_guard_{name}": [sys.executable, "dv/tests/loop_guard.py", "--only",
                                       f"guard_{name}"] for name in GUARD_CASES})
 
-# Each bypass edge repeats the calibration run, so it can be listed as a known failure alone
+# Each bypass edge is a suite of its own, so it can be listed as a known failure alone
 SUITES.update({f"loop_bypass_edge_{name}": [sys.executable, "dv/tests/loop_bypass_edge.py",
                                             "--only", f"bypass_edge_{name}"]
                for name in ("set_last", "set_after", "clear_first", "clear_late")})
 
-# Each capture edge calibrates its own run, so it can be listed as a known failure alone
+# Each capture edge is a suite of its own, so it can be listed as a known failure alone
 SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_capture.py", "--only", name]
                for name in ("capture_edge_tdd", "capture_edge_obs", "capture_edge_rail",
                             "capture_align_kept")})
+
+# The control and corner cases are long, so each runs as a suite of its own and
+# they spread over the cores
+SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_control.py", "--only", name]
+               for name in ("control_stop_early", "control_stop_late", "control_mask_mode",
+                            "control_rotations", "control_verify_discard",
+                            "control_verify_before_discard", "control_verify_error",
+                            "control_reset_capture", "control_reset_correlate",
+                            "control_reset_commit")})
+SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_corners.py", "--only", name]
+               for name in ("corner_singular", "corner_feedback", "corner_delay_255",
+                            "corner_tdd_capture", "corner_rule_edges", "corner_verify_discard")})
 
 # Each stop case is a suite of its own, so one can be listed as a known failure alone
 SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_stops.py", "--only", name]
@@ -371,8 +396,10 @@ SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_settings.py", "--
 
 
 # The suites that run longest start first, in this order
-LONG_SUITES = ("loop_adapt", "loop_soak_3308", "loop_soak_6007", "loop_soak_1065",
-               "loop_soak_2068", "adapt_checks", "loop_baseline", "loop_reset")
+LONG_SUITES = ("loop_adapt", "loop_control_rotations", "loop_reset", "loop_verify",
+               "adapt_checks", "loop_soak_3308", "loop_soak_1065", "loop_soak_6007",
+               "loop_soak_2068", "loop_corner_delay_255", "loop_control_stop_late",
+               "loop_corner_singular", "loop_baseline")
 
 
 def run_suite(item):
