@@ -139,7 +139,30 @@ with the interrupt monitor bound in, and writes its case folders below
 build holds a file lock. The first suite builds, and the others wait for it
 and then find the binary up to date. ``run.py`` passes its root to the suites
 in ``SBD_TEST_ROOT``, so a coverage run keeps this build and its cases in its
-own tree of links.
+own tree of links. The calibration run of the capture edges and of the bypass
+edges is shared the same way: the first suite of a test run makes it under a
+lock, and the others read its result.
+
+When ``ccache`` is installed, every build compiles through it with paths
+taken relative to the tree. A bench is built once per run, so the cache pays
+off in the mutant copies, whose C++ differs only where the fault is, and on
+a rebuild after a small edit.
+
+Runs and their time
+~~~~~~~~~~~~~~~~~~~
+
+``run.py`` generates the top-level cases with the model, then runs the
+suites and the top-level cases in one pool of ``JOBS`` processes (one per
+core by default). The longest suites start first, and the top-level bench is
+built beside them, so the short runs fill the cores behind the long ones. The
+long closed-loop files (control, corner, stop, settings, guard and edge
+cases) run one case per suite for the same reason. Every build, suite and
+top-level case writes a line with its CPU and wall time to
+``build/timing.txt``, and the run ends with the totals and the longest runs.
+
+``make test COVERAGE=1`` runs the same cases once each in the coverage build
+and prints both the verdicts and the coverage report, which is what CI runs.
+``make test`` and ``make coverage`` still work alone.
 
 Power amplifier
 ---------------
