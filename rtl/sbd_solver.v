@@ -5,12 +5,15 @@
 // pivot. Forward and back substitution run through the same MAC on the vector
 // file (28-bit mantissas, one exponent per entry). With refinement enabled,
 // preconditioned conjugate gradient on the exact system improves the first
-// solution, and the damped update c - mu dc is formed from the result.
+// solution, and the damped update c - mu dc is formed from the result. The
+// refinement solves the system loaded by the refined loading, so at the reset
+// setting it settles on the regularised solution of the factor.
 module sbd_solver (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         start,
     input  wire [  7:0] loading,
+    input  wire [  7:0] refined_loading,
     input  wire [ 15:0] mu,
     input  wire [  4:0] refine_steps,
     input  wire [ 31:0] refine_thresh,
@@ -167,26 +170,29 @@ module sbd_solver (
   wire [8:0] load_acc_rd_addr;
   wire refine_acc_rd_en;
   wire [8:0] refine_acc_rd_addr;
+  wire [7:0] refined_held;
 
   sbd_solver_load u_load (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (load_start),
-      .loading     (loading),
-      .busy        (load_busy),
-      .done        (load_done),
-      .fail        (load_fail),
-      .acc_rd_en   (load_acc_rd_en),
-      .acc_rd_addr (load_acc_rd_addr),
-      .acc_rd_data (acc_rd_data),
-      .ram_wr_en   (load_ram_wr_en),
-      .ram_wr_addr (load_ram_wr_addr),
-      .ram_wr_data (load_ram_wr_data),
-      .vec_wr_en   (load_vec_wr_en),
-      .vec_wr_index(load_vec_wr_index),
-      .vec_wr_mant (load_vec_wr_mant),
-      .vec_wr_exp  (load_vec_wr_exp),
-      .row_shift   (row_shift)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (load_start),
+      .loading        (loading),
+      .refined_loading(refined_loading),
+      .refined_held   (refined_held),
+      .busy           (load_busy),
+      .done           (load_done),
+      .fail           (load_fail),
+      .acc_rd_en      (load_acc_rd_en),
+      .acc_rd_addr    (load_acc_rd_addr),
+      .acc_rd_data    (acc_rd_data),
+      .ram_wr_en      (load_ram_wr_en),
+      .ram_wr_addr    (load_ram_wr_addr),
+      .ram_wr_data    (load_ram_wr_data),
+      .vec_wr_en      (load_vec_wr_en),
+      .vec_wr_index   (load_vec_wr_index),
+      .vec_wr_mant    (load_vec_wr_mant),
+      .vec_wr_exp     (load_vec_wr_exp),
+      .row_shift      (row_shift)
   );
 
   // Matrix RAM, A then U in place
@@ -281,10 +287,10 @@ module sbd_solver (
   );
 
   // Operands, row cache and sum buffer
-  wire [OP_W-1:0] mac_a_i;
-  wire [OP_W-1:0] mac_a_q;
-  wire [OP_W-1:0] mac_b_i;
-  wire [OP_W-1:0] mac_b_q;
+  wire [ OP_W-1:0] mac_a_i;
+  wire [ OP_W-1:0] mac_a_q;
+  wire [ OP_W-1:0] mac_b_i;
+  wire [ OP_W-1:0] mac_b_q;
   wire [ACC_W-1:0] init_i;
   wire [ACC_W-1:0] init_q;
 
@@ -534,6 +540,7 @@ module sbd_solver (
       .file_mant    (file_mant),
       .file_exp     (file_exp),
       .row_shift    (row_shift),
+      .loading      (refined_held),
       .vec_wr_en    (refine_vec_wr_en),
       .vec_wr_index (refine_vec_wr_index),
       .vec_wr_mant  (refine_vec_wr_mant),

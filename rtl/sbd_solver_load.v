@@ -3,7 +3,8 @@
 // A_ii * 2^(-2h). Then every A entry is scaled by 2^-(h_i + h_j), rounded to an
 // 18-bit Q2.15 mantissa and written to the matrix RAM, the diagonal with the
 // loading added, and every b entry goes to the vector file as b_i * 2^-h_i
-// with a normalised 28-bit mantissa and its own exponent.
+// with a normalised 28-bit mantissa and its own exponent. The refined loading
+// is held with the shifts for the refinement that follows.
 module sbd_solver_load #(
     parameter N          = 24,
     parameter ACC_W      = 50,
@@ -20,6 +21,8 @@ module sbd_solver_load #(
     input  wire                  rst_n,
     input  wire                  start,
     input  wire [    LOAD_W-1:0] loading,
+    input  wire [    LOAD_W-1:0] refined_loading,
+    output reg  [    LOAD_W-1:0] refined_held,
     output wire                  busy,
     output reg                   done,
     output reg                   fail,
@@ -89,10 +92,11 @@ module sbd_solver_load #(
       case (state_reg)
         ST_IDLE: begin
           if (start) begin
-            state_reg   <= ST_DIAG;
-            addr_reg    <= {RD_ADDR_W{1'b0}};
-            row_reg     <= 5'd0;
-            loading_reg <= loading;
+            state_reg    <= ST_DIAG;
+            addr_reg     <= {RD_ADDR_W{1'b0}};
+            row_reg      <= 5'd0;
+            loading_reg  <= loading;
+            refined_held <= refined_loading;
           end
         end
         ST_DIAG: begin

@@ -54,6 +54,7 @@ module sbd_solver_pass #(
     input  wire [N*2*VEC_W-1:0] file_mant,
     input  wire [  N*EXP_W-1:0] file_exp,
     input  wire [N*SHIFT_W-1:0] row_shift,
+    input  wire [          7:0] loading,
     output wire                 vec_wr_en,
     output wire [$clog2(N)-1:0] vec_wr_index,
     output wire [  2*VEC_W-1:0] vec_wr_mant,
@@ -61,9 +62,12 @@ module sbd_solver_pass #(
 );
 
   localparam integer RW = 48;
+  localparam integer LOADED_W = FIELD_W + 16;
   localparam integer PROD_W = 2 * MW;
 
   // Storage and control
+  wire [LOADED_W-1:0] loaded_i;
+  wire [LOADED_W-1:0] loaded_q;
   wire diff;
   wire [RW-1:0] r_old_i;
   wire [RW-1:0] r_old_q;
@@ -139,6 +143,9 @@ module sbd_solver_pass #(
       .file_mant   (file_mant),
       .file_exp    (file_exp),
       .row_shift   (row_shift),
+      .loading     (loading),
+      .loaded_i    (loaded_i),
+      .loaded_q    (loaded_q),
       .vec_wr_en   (vec_wr_en),
       .vec_wr_index(vec_wr_index),
       .vec_wr_mant (vec_wr_mant),
@@ -189,7 +196,7 @@ module sbd_solver_pass #(
   sbd_solver_pass_scale #(
       .VEC_W  (VEC_W),
       .V_W    (V_W),
-      .FIELD_W(FIELD_W),
+      .FIELD_W(LOADED_W),
       .RW     (RW),
       .PW     (PW),
       .MW     (MW),
@@ -198,8 +205,8 @@ module sbd_solver_pass #(
       .clk     (clk),
       .init    (init),
       .diff    (diff),
-      .rd_i    (acc_rd_data[FIELD_W-1:0]),
-      .rd_q    (acc_rd_data[2*FIELD_W-1:FIELD_W]),
+      .rd_i    (loaded_i),
+      .rd_q    (loaded_q),
       .r_old_i (r_old_i),
       .r_old_q (r_old_q),
       .x_op_i  (x_op_i),

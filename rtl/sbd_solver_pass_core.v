@@ -51,6 +51,9 @@ module sbd_solver_pass_core #(
     input  wire        [N*2*VEC_W-1:0] file_mant,
     input  wire        [  N*EXP_W-1:0] file_exp,
     input  wire        [N*SHIFT_W-1:0] row_shift,
+    input  wire        [          7:0] loading,
+    output wire        [ FIELD_W+15:0] loaded_i,
+    output wire        [ FIELD_W+15:0] loaded_q,
     output reg                         vec_wr_en,
     output reg         [$clog2(N)-1:0] vec_wr_index,
     output reg         [  2*VEC_W-1:0] vec_wr_mant,
@@ -90,6 +93,8 @@ module sbd_solver_pass_core #(
 );
 
   localparam integer INDEX_W = $clog2(N);
+  localparam integer LOADED_W = FIELD_W + 16;
+  localparam integer TERM_W = V_W + 9;
 
   // Stages counted from the issue cycle, x0 arrives at S_OPERAND
   localparam integer S_READ = 3;
@@ -110,6 +115,7 @@ module sbd_solver_pass_core #(
   localparam signed [SE_W-1:0] S_DROP = 12'sd4;
   localparam signed [SE_W-1:0] S_SPLIT = 12'sd4;
   localparam signed [SE_W-1:0] S_DIR_P = 12'sd47;
+  localparam signed [SE_W-1:0] S_LOADED = 12'sd15;
   localparam signed [SE_W-1:0] SE_ZERO = 0;
   localparam [8:0] RESULT_BASE = 9'd384;
   localparam [EXP_W-1:0] EXP_ZERO = {1'b0, {(EXP_W - 1) {1'b1}}};
@@ -258,17 +264,52 @@ module sbd_solver_pass_core #(
   wire signed [SE_W-1:0] z_sol_wide = {{(SE_W - EXP_W - 1) {z_sol[EXP_W]}}, z_sol};
   assign z_shift = z_min_wide - z_sol_wide - S_SPLIT;
 
+  // Loading term lambda_r 2^(2h) V of the vector V the correlator used, x0
+  // for the residual and p for the product. The correlator result gets 15
+  // more fraction bits first, so the sum is exact for every shift h.
+  wire [INDEX_W-1:0] index_pick = index_reg[S_READ-1];
+  wire signed [PW-1:0] pick_p_i = p_i_reg[index_pick];
+  wire signed [PW-1:0] pick_p_q = p_q_reg[index_pick];
+
+  reg signed [V_W-1:0] pick_i_reg;
+  reg signed [V_W-1:0] pick_q_reg;
+  reg [SHIFT_W:0] pick_up_reg;
+  reg signed [TERM_W-1:0] term_i_reg;
+  reg signed [TERM_W-1:0] term_q_reg;
+  reg [SHIFT_W:0] term_up_reg;
+
+  always @(posedge clk) begin
+    pick_i_reg  <= init ? x_i_reg[index_pick] : {{(V_W - PW) {pick_p_i[PW-1]}}, pick_p_i};
+    pick_q_reg  <= init ? x_q_reg[index_pick] : {{(V_W - PW) {pick_p_q[PW-1]}}, pick_p_q};
+    pick_up_reg <= {row_shift[index_pick*SHIFT_W+:SHIFT_W], 1'b0};
+    term_i_reg  <= $signed({1'b0, loading}) * pick_i_reg;
+    term_q_reg  <= $signed({1'b0, loading}) * pick_q_reg;
+    term_up_reg <= pick_up_reg;
+  end
+
+  wire signed [LOADED_W-1:0] term_wide_i = {
+    {(LOADED_W - TERM_W) {term_i_reg[TERM_W-1]}}, term_i_reg
+  } <<< term_up_reg;
+  wire signed [LOADED_W-1:0] term_wide_q = {
+    {(LOADED_W - TERM_W) {term_q_reg[TERM_W-1]}}, term_q_reg
+  } <<< term_up_reg;
+  wire signed [LOADED_W-1:0] field_i = {rd_i[FIELD_W-1], rd_i, 15'd0};
+  wire signed [LOADED_W-1:0] field_q = {rd_q[FIELD_W-1], rd_q, 15'd0};
+
+  assign loaded_i = init ? field_i - term_wide_i : field_i + term_wide_i;
+  assign loaded_q = init ? field_q - term_wide_q : field_q + term_wide_q;
+
   // Lengths of q and x0
   wire [LEN_W-1:0] rd_len;
   wire [LEN_W-1:0] x0_len;
 
   sbd_solver_len #(
-      .IN_W (FIELD_W),
+      .IN_W (LOADED_W),
       .LEN_W(LEN_W)
   ) u_q_len (
       .clk    (clk),
-      .in_i   (rd_i),
-      .in_q   (rd_q),
+      .in_i   (loaded_i),
+      .in_q   (loaded_q),
       .out_len(rd_len)
   );
 
@@ -310,16 +351,16 @@ module sbd_solver_pass_core #(
 
   always @(posedge clk) begin
     inc_x_shift_reg  <= alpha_e + p_exp_reg + frac_exp;
-    inc_r_shift_reg  <= alpha_e + p_exp_reg - q_shift - (r_exp_reg - r_up);
+    inc_r_shift_reg  <= alpha_e + p_exp_reg - S_LOADED - q_shift - (r_exp_reg - r_up);
     dir_exp_reg      <= dir_top - MANT_NEXT;
     term_z_shift_reg <= z_exp_reg - dir_exp_reg + S_GUARD;
     term_p_shift_reg <= beta_e + p_exp_reg - dir_exp_reg + S_GUARD;
   end
 
-  assign inc_x_shift  = inc_x_shift_reg;
-  assign inc_r_shift  = inc_r_shift_reg;
-  assign term_z_shift = term_z_shift_reg;
-  assign term_p_shift = term_p_shift_reg;
+  assign inc_x_shift   = inc_x_shift_reg;
+  assign inc_r_shift   = inc_r_shift_reg;
+  assign term_z_shift  = term_z_shift_reg;
+  assign term_p_shift  = term_p_shift_reg;
 
   // Write-back, x0 goes into x in the copy pass
   assign r_ram_wr      = stage_is(S_WRITE, P_UPDATE);
@@ -460,7 +501,7 @@ module sbd_solver_pass_core #(
   // Exponent updates between passes
   always @(posedge clk) begin
     if (r_init) begin
-      r_exp_reg <= -r0_shift - frac_exp;
+      r_exp_reg <= -r0_shift - frac_exp - S_LOADED;
     end
     if (r_commit) begin
       r_len_reg <= r_len_next_reg;
@@ -477,7 +518,7 @@ module sbd_solver_pass_core #(
     end
   end
 
-  assign sigma_base = p_exp_reg + p_exp_reg - q_shift + S_DROP;
+  assign sigma_base = p_exp_reg + p_exp_reg - S_LOADED - q_shift + S_DROP;
   assign rho_base   = r_exp_reg - r_down + z_exp_reg + S_DROP;
   assign dot        = dot_reg;
 

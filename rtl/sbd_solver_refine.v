@@ -1,5 +1,6 @@
-// Conjugate-gradient refinement of the solver on the exact system. The
-// correlation engine returns r = b 2^F - A x and q = A p exactly, and the
+// Conjugate-gradient refinement of the solver on the loaded system
+// (A + lambda_r S^-2) x = b. The correlation engine returns b 2^F - A x and
+// A p exactly, the pass adds the loading term, and the
 // preconditioner z = (S^-1 U^H U S^-1)^-1 r runs on the substitution engine.
 // Here we only connect the sequencer, which also does the scalar arithmetic,
 // to the vector passes (inner products p^H q and r^H z, updates of x, r and p).
@@ -40,6 +41,7 @@ module sbd_solver_refine #(
     input  wire [N*2*VEC_W-1:0] file_mant,
     input  wire [  N*EXP_W-1:0] file_exp,
     input  wire [N*SHIFT_W-1:0] row_shift,
+    input  wire [          7:0] loading,
     output wire                 vec_wr_en,
     output wire [$clog2(N)-1:0] vec_wr_index,
     output wire [  2*VEC_W-1:0] vec_wr_mant,
@@ -172,6 +174,7 @@ module sbd_solver_refine #(
       .file_mant   (file_mant),
       .file_exp    (file_exp),
       .row_shift   (row_shift),
+      .loading     (loading),
       .vec_wr_en   (vec_wr_en),
       .vec_wr_index(vec_wr_index),
       .vec_wr_mant (vec_wr_mant),

@@ -2,7 +2,8 @@
 // halves of the mantissa, and we add them, round c - mu * dc to Q4.14 and
 // saturate it into coef_pending. The first solution x0 is kept in its own
 // file for the readback and is handed to the refinement as V = x0 * 2^F,
-// three cycles after its index. A solve that fails reads x0 back as zero.
+// three cycles after its index. The readback is registered, so data comes
+// the cycle after its address. A solve that fails reads dc and x0 as zero.
 module sbd_solver_update #(
     parameter N       = 24,
     parameter VEC_W   = 28,
@@ -299,29 +300,30 @@ module sbd_solver_update #(
     end
   endfunction
 
-  // Solution readback: dc at 0..23, x0 at 32..55
+  // Solution readback: dc at 0..23, x0 at 32..55. The file holds partial
+  // substitutions after a pivot failure, so dc reads zero then as x0 does.
   wire [4:0] sol_index = sol_rd_addr[4:0];
   wire sol_first = sol_rd_addr[5];
-  wire sol_valid = sol_index <= LAST && (!sol_first || x0_valid_reg);
+  wire sol_valid = sol_index <= LAST && x0_valid_reg;
   wire signed [VEC_W-1:0] sol_i = sol_first ? x0_i[sol_index] : vec_i[sol_index];
   wire signed [VEC_W-1:0] sol_q = sol_first ? x0_q[sol_index] : vec_q[sol_index];
   wire sol_zero = sol_first ? x0_exp[sol_index] == EXP_ZERO : vec_exp[sol_index] == EXP_ZERO;
   wire signed [EXP_W:0] sol_e = sol_first ? x0_sol_exp[sol_index] : sol_exp[sol_index];
 
-  always @(*) begin
-    sol_rd_data = 64'd0;
+  always @(posedge clk) begin
+    sol_rd_data <= 64'd0;
     if (sol_valid && !sol_zero) begin
       if (sol_e < 0) begin
-        sol_rd_data[VEC_W-1:0]       = read_up(sol_i, -sol_e);
-        sol_rd_data[2*VEC_W-1:VEC_W] = read_up(sol_q, -sol_e);
+        sol_rd_data[VEC_W-1:0]       <= read_up(sol_i, -sol_e);
+        sol_rd_data[2*VEC_W-1:VEC_W] <= read_up(sol_q, -sol_e);
       end else if (sol_e > 63) begin
-        sol_rd_data[VEC_W-1:0]       = sol_i >>> (sol_e - 63);
-        sol_rd_data[2*VEC_W-1:VEC_W] = sol_q >>> (sol_e - 63);
-        sol_rd_data[61:56]           = 6'd63;
+        sol_rd_data[VEC_W-1:0]       <= sol_i >>> (sol_e - 63);
+        sol_rd_data[2*VEC_W-1:VEC_W] <= sol_q >>> (sol_e - 63);
+        sol_rd_data[61:56]           <= 6'd63;
       end else begin
-        sol_rd_data[VEC_W-1:0]       = sol_i;
-        sol_rd_data[2*VEC_W-1:VEC_W] = sol_q;
-        sol_rd_data[61:56]           = sol_e[5:0];
+        sol_rd_data[VEC_W-1:0]       <= sol_i;
+        sol_rd_data[2*VEC_W-1:VEC_W] <= sol_q;
+        sol_rd_data[61:56]           <= sol_e[5:0];
       end
     end
   end

@@ -354,6 +354,86 @@ def solve_reference(A, b, loading):
     return s * scipy.linalg.solve(M, s * np.asarray(b, complex), assume_a="her")
 
 
+# REFINED_LOADING after reset, in the steps of LOADING
+RST_REFINED_LOADING = 2
+
+# Loaded products carry 15 more fraction bits than the correlator result
+LOADED_FRAC = 15
+
+
+def column_shifts(A):
+    """Shifts h of the load unit, A_ii 2^(-2 h_i) in [1, 4)."""
+    diag = np.real(np.diag(A))
+    if np.any(diag <= 0):
+        raise ValueError("diagonal must be positive")
+    return np.array([(int(d).bit_length() - 1) // 2 for d in diag], np.int64)
+
+
+def loaded_product(A, V, refined_loading, shifts):
+    """Exact q = (A + lambda_r S^-2) V in units of 2^-15 as the refinement reads it.
+
+    lambda_r S^-2 loads column i by REFINED_LOADING 2^(2 h_i - 15), which is
+    the loading of the factor in the column-scaled coordinates.
+    """
+    rows = []
+    for i in range(len(V)):
+        acc = sum(complex_int(A[i, j]) * complex_int(V[j]) for j in range(len(V)))
+        term = refined_loading * complex_int(V[i]) * (1 << (2 * int(shifts[i])))
+        rows.append(_scale_int(acc, 1 << LOADED_FRAC) + term)
+    return rows
+
+
+def loaded_residual(A, b, V, frac, refined_loading, shifts):
+    """Exact r0 = b 2^F - (A + lambda_r S^-2) V in units of 2^-15."""
+    q = loaded_product(A, V, refined_loading, shifts)
+    return [_scale_int(complex_int(b[i]), 1 << (frac + LOADED_FRAC)) - q[i] for i in range(len(V))]
+
+
+def complex_int(value):
+    """Gaussian integer of a complex value with integer parts, as a pair of Python ints."""
+    value = complex(value)
+    if value.real != round(value.real) or value.imag != round(value.imag):
+        raise ValueError("complex integer expected")
+    return GaussianInt(int(value.real), int(value.imag))
+
+
+class GaussianInt(tuple):
+    """Exact complex integer of any size."""
+
+    def __new__(cls, re, im=0):
+        return tuple.__new__(cls, (int(re), int(im)))
+
+    re = property(lambda self: self[0])
+    im = property(lambda self: self[1])
+
+    def __add__(self, other):
+        other = other if isinstance(other, GaussianInt) else GaussianInt(other)
+        return GaussianInt(self[0] + other[0], self[1] + other[1])
+
+    __radd__ = __add__
+
+    def __sub__(self, other):
+        other = other if isinstance(other, GaussianInt) else GaussianInt(other)
+        return GaussianInt(self[0] - other[0], self[1] - other[1])
+
+    def __mul__(self, other):
+        if isinstance(other, GaussianInt):
+            return GaussianInt(self[0] * other[0] - self[1] * other[1],
+                               self[0] * other[1] + self[1] * other[0])
+        return GaussianInt(self[0] * int(other), self[1] * int(other))
+
+    __rmul__ = __mul__
+
+
+def _scale_int(value, factor):
+    return GaussianInt(value[0] * factor, value[1] * factor)
+
+
+def refined_reference(A, b, refined_loading):
+    """Float64 solution the refinement converges to, (A + lambda_r S^-2) dc = b."""
+    return solve_reference(A, b, refined_loading)
+
+
 def pending_coefs(coef, dc, mu):
     """c - (MU / 2^15) dc rounded to Q4.14 and saturated to 18 bits."""
     v = np.asarray(coef, complex) - mu / 2.0 ** 15 * np.asarray(dc) * 2.0 ** 14

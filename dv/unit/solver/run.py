@@ -33,6 +33,8 @@ KNOWN_FAILURES = {"step_budget"}
 REFINED_TARGET_DB = -60.0
 ERR_SCALE = 1 << 16
 MASKED_DIAG = 7680 << 30
+RST_LOADING = 2
+LOADED_W = 112
 
 
 # Stimulus
@@ -112,10 +114,10 @@ def make_cases(seed):
     cases = []
 
     def add(name, A, b, loading, steps=0, expect_fail=False, first_check=True, thresh=0,
-            target=False):
+            target=False, refined=0):
         cases.append(dict(name=name, A=A, b=b, loading=loading, mu=int(rng.integers(4096, 32769)),
                           steps=steps, coef=random_coef(rng), expect_fail=expect_fail,
-                          first_check=first_check, thresh=thresh, target=target))
+                          first_check=first_check, thresh=thresh, target=target, refined=refined))
 
     for number in range(3):
         add("kappa 1e2 #%d" % number, *system(1e2, 10 + number), loading=number)
@@ -135,11 +137,23 @@ def make_cases(seed):
     add("mu full scale", *system(1e2, 51), loading=0)
     cases[-1]["mu"] = 32768
 
-    # Refinement against the unloaded float64 solution
+    # Refinement at zero refined loading against the unloaded float64 solution
     for number, kappa in enumerate((1e2, 1e4, 1e6)):
         for steps in (12, 20):
             add("kappa %g, %d steps" % (kappa, steps), *system(kappa, 60 + number), loading=4,
                 steps=steps, first_check=False, target=True)
+
+    # Same systems at the reset refined loading, against the float64 solution of the loaded
+    # system. At 1e6 the reset LOADING of 2 may not factor the rounded matrix, so a pivot
+    # failure there is noted, and the same system runs again with the factor loaded by 4.
+    for number, kappa in enumerate((1e2, 1e4, 1e6)):
+        add("kappa %g, 12 steps, reset loadings" % kappa, *system(kappa, 60 + number),
+            loading=RST_LOADING, steps=12, first_check=False, refined=model.RST_REFINED_LOADING,
+            expect_fail=None if kappa > 1e5 else False)
+    add("kappa 1e6, 12 steps, loading 4, reset refined loading", *system(1e6, 62), loading=4,
+        steps=12, first_check=False, refined=model.RST_REFINED_LOADING)
+    add("kappa 1e6, 12 steps, loading 2, refined loading 64", *system(1e6, 65), loading=2,
+        steps=12, first_check=False, refined=64)
     add("kappa 1e6, 20 steps, masked tables", *masked_system(63), loading=4, steps=20,
         first_check=False, target=True)
     A, b = system(1e6, 64)
@@ -152,7 +166,8 @@ def write_stim(path, cases):
     with open(path, "w") as handle:
         handle.write("%d\n" % len(cases))
         for case in cases:
-            handle.write("%d %d %d %d\n" % (case["loading"], case["mu"], case["steps"], case["thresh"]))
+            handle.write("%d %d %d %d %d\n" % (case["loading"], case["refined"], case["mu"], case["steps"],
+                                               case["thresh"]))
             handle.write(coef_hex(case["coef"]) + "\n")
             for word in acc_words(case["A"], case["b"]):
                 handle.write(word + "\n")
@@ -172,7 +187,7 @@ def signed(value, width):
 
 
 def parse_log(path):
-    runs, sols, coefs, vecs, timeouts = {}, {}, {}, {}, set()
+    runs, sols, coefs, vecs, loads, timeouts = {}, {}, {}, {}, {}, set()
     with open(path) as handle:
         for line in handle:
             fields = line.split()
@@ -192,12 +207,17 @@ def parse_log(path):
                 coefs[number] = [complex(signed((word >> (36 * j)) & 0x3FFFF, 18),
                                          signed((word >> (36 * j + 18)) & 0x3FFFF, 18)) for j in range(N)]
             elif fields[0] == "V":
-                op, frac, index, word = int(fields[2]), int(fields[3]), int(fields[4]), int(fields[5], 16)
-                vecs.setdefault(number, {})[index] = (op, frac, signed(word & ((1 << 35) - 1), 35),
-                                                      signed(word >> 35, 35))
+                request, op, frac, index = (int(v) for v in fields[2:6])
+                word = int(fields[6], 16)
+                vecs.setdefault(number, {}).setdefault(request, {})[index] = (
+                    op, frac, signed(word & ((1 << 35) - 1), 35), signed(word >> 35, 35))
+            elif fields[0] == "L":
+                request, index = int(fields[2]), int(fields[3])
+                loads.setdefault(number, {}).setdefault(request, {})[index] = (
+                    signed(int(fields[5], 16), LOADED_W), signed(int(fields[4], 16), LOADED_W))
             elif fields[0] == "T":
                 timeouts.add(number)
-    return runs, sols, coefs, vecs, timeouts
+    return runs, sols, coefs, vecs, loads, timeouts
 
 
 # Checks
@@ -226,12 +246,39 @@ def rel_err(got, want):
     return np.linalg.norm(got - want) / np.linalg.norm(want)
 
 
-def check_case(case, run, sols, coef_pending, vecs):
+def check_loaded(case, vecs, loads):
+    """Loaded correlator results of every request, exact against the model."""
+    A, b = case["A"], case["b"]
+    shifts = model.column_shifts(A)
+    checked = mismatches = 0
+    for request, vector in sorted(vecs.items()):
+        if len(vector) != N or len(loads.get(request, {})) != N:
+            return ["request %d: %d vector entries, %d loaded results"
+                    % (request, len(vector), len(loads.get(request, {})))], 0
+        op, frac = vector[0][0], vector[0][1]
+        V = [complex(vector[j][2], vector[j][3]) for j in range(N)]
+        if op == 2:
+            want = model.loaded_residual(A, b, V, frac, case["refined"], shifts)
+        else:
+            want = model.loaded_product(A, V, case["refined"], shifts)
+        for j in range(N):
+            checked += 1
+            if tuple(loads[request][j]) != tuple(want[j]):
+                mismatches += 1
+    if not vecs:
+        return ["no correlator request"], 0
+    return (["%d of %d loaded results differ from the model" % (mismatches, checked)]
+            if mismatches else []), checked
+
+
+def check_case(case, run, sols, coef_pending, vecs, loads):
     errors, notes = [], []
     if run is None:
         return ["no done"], notes
     if run["fail"] and any(sols.get(32 + j, (0, 0, 0)) != (0, 0, 0) for j in range(N)):
         errors.append("x0 not cleared after pivot_fail")
+    if run["fail"] and any(sols.get(j, (0, 0, 0)) != (0, 0, 0) for j in range(N)):
+        errors.append("dc not cleared after pivot_fail")
     if case["expect_fail"]:
         if not run["fail"]:
             errors.append("pivot_fail expected")
@@ -269,10 +316,16 @@ def check_case(case, run, sols, coef_pending, vecs):
         if run["unrefined"] != 0:
             errors.append("unrefined_err %d without refinement" % run["unrefined"])
     else:
-        refined_db = 20 * math.log10(rel_err(dc, unloaded))
-        unrefined_db = 20 * math.log10(rel_err(x0, unloaded))
-        notes.append("refined %.1f dB, unrefined %.1f dB vs unloaded float64 (%d steps, %d requests)"
-                     % (refined_db, unrefined_db, steps, run["requests"]))
+        # Zero refined loading converges to A x = b, otherwise to the loaded system
+        if case["refined"]:
+            goal, label = model.refined_reference(A, b, case["refined"]), \
+                "loaded float64 (refined loading %d)" % case["refined"]
+        else:
+            goal, label = unloaded, "unloaded float64"
+        refined_db = 20 * math.log10(rel_err(dc, goal))
+        unrefined_db = 20 * math.log10(rel_err(x0, goal))
+        notes.append("refined %.1f dB, unrefined %.1f dB vs %s (%d steps, %d requests)"
+                     % (refined_db, unrefined_db, label, steps, run["requests"]))
         if case["target"] and refined_db > REFINED_TARGET_DB:
             errors.append("refined error %.1f dB above the %.0f dB target" % (refined_db, REFINED_TARGET_DB))
         if not case["target"] and refined_db > unrefined_db:
@@ -298,17 +351,24 @@ def check_case(case, run, sols, coef_pending, vecs):
             errors.append("coef %d: got %s, want %s" % (j, coef_pending[j], want))
             break
 
+    # Loaded results of every correlator request, bit for bit
+    if case["steps"]:
+        loaded_errors, checked = check_loaded(case, vecs, loads)
+        errors.extend(loaded_errors)
+        notes.append("%d loaded correlator results checked exactly" % checked)
+
     # First correlator request: exact residual of x0
     if case["steps"]:
-        if len(vecs) != N:
+        first = vecs.get(1, {})
+        if len(first) != N:
             errors.append("no residual request")
             return errors, notes
-        op, frac = vecs[0][0], vecs[0][1]
+        op, frac = first[0][0], first[0][1]
         if op != 2:
             errors.append("correlator op %d" % op)
         V = []
         for j in range(N):
-            _, _, v_i, v_q = vecs[j]
+            _, _, v_i, v_q = first[j]
             mant_i, mant_q, exponent = sols[32 + j]
             for got, mant in ((v_i, mant_i), (v_q, mant_q)):
                 shift = frac - exponent
@@ -359,13 +419,14 @@ def main():
         print("simulation failed:\n" + result.stdout[-3000:] + result.stderr[-3000:])
         failed += 1
 
-    runs, sols, coefs, vecs, timeouts = parse_log(log) if os.path.exists(log) else ({}, {}, {}, {}, set())
+    runs, sols, coefs, vecs, loads, timeouts = (parse_log(log) if os.path.exists(log)
+                                                else ({}, {}, {}, {}, {}, set()))
     for number, case in enumerate(cases):
         if number in timeouts:
             errors, notes = ["timed out"], []
         else:
             errors, notes = check_case(case, runs.get(number), sols.get(number, {}),
-                                       coefs.get(number), vecs.get(number, {}))
+                                       coefs.get(number), vecs.get(number, {}), loads.get(number, {}))
             run = runs.get(number)
             if run and case["steps"] >= 12 and not case["thresh"] and not run["fail"]:
                 step_cycles.append((run["cycles"] - first_solve, max(run["requests"] - 1, 1), case["name"]))

@@ -16,6 +16,7 @@ module tb_sbd_solver;
   logic                  rst_n = 1'b0;
   logic                  start = 1'b0;
   logic [           7:0] loading;
+  logic [           7:0] refined_loading;
   logic [          15:0] mu;
   logic [           4:0] refine_steps;
   logic [          31:0] refine_thresh;
@@ -49,6 +50,7 @@ module tb_sbd_solver;
       .rst_n        (rst_n),
       .start        (start),
       .loading      (loading),
+      .refined_loading(refined_loading),
       .mu           (mu),
       .refine_steps (refine_steps),
       .refine_thresh(refine_thresh),
@@ -96,6 +98,19 @@ module tb_sbd_solver;
   int case_num;
   int corr_requests;
 
+  // Loaded correlator results as the length pass reads them, for the exact check
+  localparam int S_OPERAND = 4;
+  localparam logic [2:0] P_LEN = 3'd1;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_refine.u_pass.u_core.valid_reg[S_OPERAND] &&
+        u_dut.u_refine.u_pass.u_core.pass_reg[S_OPERAND] == P_LEN) begin
+      $fwrite(out_fd, "L %0d %0d %0d %028h %028h\n", case_num, corr_requests,
+              u_dut.u_refine.u_pass.u_core.index_reg[S_OPERAND],
+              u_dut.u_refine.u_pass.u_core.loaded_q, u_dut.u_refine.u_pass.u_core.loaded_i);
+    end
+  end
+
   // A_ij of the Hermitian matrix from the upper triangle
   function automatic void entry(input int row, input int col, output logic signed [191:0] re,
                                 output logic signed [191:0] im);
@@ -134,9 +149,8 @@ module tb_sbd_solver;
         for (int j = 0; j < N; j++) begin
           vec_addr = 5'(j);
           #0.1;
-          if (corr_requests == 1) begin
-            $fwrite(out_fd, "V %0d %0d %0d %0d %018h\n", case_num, corr_op, vec_frac, j, vec_data);
-          end
+          $fwrite(out_fd, "V %0d %0d %0d %0d %0d %018h\n", case_num, corr_requests, corr_op, vec_frac,
+                  j, vec_data);
           v_re[j] = 192'($signed(vec_data[V_W-1:0]));
           v_im[j] = 192'($signed(vec_data[2*V_W-1:V_W]));
         end
@@ -174,6 +188,7 @@ module tb_sbd_solver;
     int fields;
     int cases;
     int load_value;
+    int refined_value;
     int mu_value;
     int steps_value;
     longint thresh_value;
@@ -195,7 +210,8 @@ module tb_sbd_solver;
     repeat (2) @(posedge clk);
 
     for (case_num = 0; case_num < cases; case_num++) begin
-      fields = $fscanf(stim_fd, "%d %d %d %d\n", load_value, mu_value, steps_value, thresh_value);
+      fields = $fscanf(stim_fd, "%d %d %d %d %d\n", load_value, refined_value, mu_value, steps_value,
+                       thresh_value);
       fields = $fscanf(stim_fd, "%h\n", coef);
       for (int a = 0; a < ACC_WORDS; a++) begin
         acc_mem[a] = '0;
@@ -205,6 +221,7 @@ module tb_sbd_solver;
         acc_mem[a] = word;
       end
       loading      <= 8'(load_value);
+      refined_loading <= 8'(refined_value);
       mu           <= 16'(mu_value);
       refine_steps <= 5'(steps_value);
       refine_thresh <= 32'(thresh_value);
@@ -227,8 +244,10 @@ module tb_sbd_solver;
       end
       $fwrite(out_fd, "D %0d %0d %0d %0d %0d\n", case_num, cycles, pivot_fail, corr_requests,
               unrefined_err);
+      // Registered readback, data the cycle after the address
       for (int a = 0; a < 64; a++) begin
-        sol_rd_addr = 6'(a);
+        sol_rd_addr <= 6'(a);
+        @(posedge clk);
         #0.1;
         $fwrite(out_fd, "S %0d %0d %016h\n", case_num, a, sol_rd_data);
       end
