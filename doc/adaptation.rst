@@ -261,13 +261,49 @@ diagonal, and factors it as ``L·L^H`` with one complex MAC and one pipelined
 reciprocal square root. A pivot that is not positive aborts the iteration
 with ``PIVOT_FAIL`` and leaves tables and coefficients untouched. Forward and
 back substitution give the first solution ``x0`` of ``A·dc = b``. Every solve
-clears ``x0`` when it starts, so after a pivot failure ``x0`` reads back as
-zero rather than as the previous solution.
-Refinement runs preconditioned conjugate gradient on the exact system, with
-``r = b - A·dc`` and ``A·p`` computed exactly by the correlation engine from
-the unscaled accumulators, for ``REFINE`` steps or until the residual
-norm falls below ``REFINE_THRESHOLD``. The unrefined error
-``|x0 - x_final| / |x_final|`` is reported.
+clears ``x0`` when it starts, so after a pivot failure both ``x0`` and ``dc``
+read back as zero rather than as the previous solution or a partial one.
+
+Refinement
+~~~~~~~~~~
+
+The refinement runs preconditioned conjugate gradient on the loaded system
+
+``(A + lambda_r·S^-2)·dc = b``, with ``lambda_r = REFINED_LOADING·2^-15``,
+
+for ``REFINE`` steps or until the residual norm falls below
+``REFINE_THRESHOLD``. ``S`` is the diagonal of the column scales
+``s_i = 2^-h_i`` that the solver picks when it loads ``A``, with
+``A_ii·2^(-2·h_i)`` in [1, 4). In the column-scaled coordinates of the
+factor, ``y = S^-1·dc``, the system reads ``(S·A·S + lambda_r·I)·y = S·b``,
+so every column carries the loading that ``LOADING`` gives the factor, and
+with equal settings the refinement converges to the float64 solution of the
+loaded system that the factor approximates. The preconditioner is the
+factor, as for the first solve. A ``REFINED_LOADING`` of zero refines ``A``
+alone and converges to the unloaded least-squares solution.
+
+We load the refinement in the scaled coordinates because one loading in
+unscaled coordinates would load columns whose powers lie up to 64 times
+apart very unevenly. In a review model such a loading missed -60 dB in 21
+of 40 matrices at condition number 1e6.
+
+Residuals and products are exact. The correlation engine returns
+``b·2^F - A·V`` for ``V = x0·2^F`` and ``A·V`` for the direction ``V = p``,
+both from the unscaled accumulators. The solver gives each result entry 15
+more fraction bits and adds the loading term of its column:
+
+``q_i·2^15 = (A·V)_i·2^15 + REFINED_LOADING·V_i·2^(2·h_i)``
+
+for the product, and subtracts the same term for the residual. The term is
+an 8-bit product and one shift by twice the column shift, so the sum is
+exact for every ``h_i``. These loaded results are the values that the unit
+bench compares with the model (``loaded_product`` and ``loaded_residual``).
+
+``LOADING``, ``REFINED_LOADING`` and the column shifts are taken together in
+the first cycle of solve and held until the solve ends, so a write to
+either register during solve or refine takes effect at the next iteration.
+
+The unrefined error ``|x0 - x_final| / |x_final|`` is reported.
 
 The pending coefficients are ``c_pending = c - (MU / 2^15)·dc``, rounded to
 Q4.14 and saturated. They become current only when their swap is requested,
@@ -277,11 +313,48 @@ commit discards them.
 The first solve agrees with a float64 solution of the same scaled
 and loaded system to within ``kappa·2^-15`` relative norm error, where
 ``kappa`` is the condition number of that system, because the 18-bit
-mantissas of ``A`` alone allow about ``kappa·2^-17``. The refined solution
-agrees with the unloaded float64 solution to -60 dB for condition numbers up
-to 1e6. The refinement stops early when ``r^H·z`` has fallen below
+mantissas of ``A`` alone allow about ``kappa·2^-17``. With
+``REFINED_LOADING`` at zero, the refined solution agrees with the float64
+solution of ``A·x = b`` to -60 dB for every condition number up to 1e6.
+With a refined loading above zero it converges to the float64 solution of
+the loaded system instead. The refinement stops early when ``r^H·z`` has fallen below
 ``REFINE_THRESHOLD·2^-32`` times its value at ``x0``. A diagonal entry of ``A``
 that is zero or negative before loading counts as a pivot failure.
+
+The unit bench (``make test``, case ``unit_solver``) measures the relative
+norm error after 12 refinement steps on random matrices with column powers
+up to 2^12 apart. The target is met at zero refined loading against the
+float64 solution of ``A·x = b``, where the factor is loaded by 4. At the
+reset refined loading the reference is the float64 solution of the loaded
+system. The unrefined error is that of ``x0`` against the same reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition number
+     - ``REFINED_LOADING`` 0, refined
+     - ``REFINED_LOADING`` 0, unrefined
+     - ``REFINED_LOADING`` 2, refined
+     - ``REFINED_LOADING`` 2, unrefined
+   * - 1e2
+     - -151.5 dB
+     - -62.7 dB
+     - -150.8 dB
+     - -61.6 dB
+   * - 1e4
+     - -140.3 dB
+     - -33.4 dB
+     - -145.4 dB
+     - -35.8 dB
+   * - 1e6
+     - -93.1 dB
+     - -0.5 dB
+     - -102.3 dB
+     - +0.4 dB
+
+At the reset refined loading the factor is loaded by 2 for 1e2 and 1e4.
+At 1e6 the rounded matrix with a loading of 2 is not positive definite and
+the solve stops with ``PIVOT_FAIL``, so that row uses a factor loading of 4.
 
 Each refinement step runs five passes over the 24 entries (the lengths of
 ``q``, ``p^H·q``, the updates of ``x`` and ``r``, ``r^H·z`` and the new
@@ -530,7 +603,7 @@ module that instantiates them.
        sbd_solver_mac             complex MAC
        sbd_rsqrt                  pivot reciprocal square root
        sbd_solver_update          damped update and x0 readback
-       sbd_solver_refine          conjugate-gradient refinement
+       sbd_solver_refine          conjugate-gradient refinement of the loaded system
          sbd_solver_refine_ctrl   step order and scalar arithmetic
          sbd_solver_pass          vector passes
            sbd_solver_pass_core   vectors x, p and r, stage control, write-back

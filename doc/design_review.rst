@@ -110,3 +110,39 @@ the case names of ``make test``.
      - ``COMMIT`` swaps at a named point, and bypass cannot be cleared before
        a loaded bank is active.
      - ``dir_bank_swap``, ``dir_bypass_switch`` and ``commit_during_capture``.
+   * - The refinement converged to the unloaded least-squares solution, which
+       is very large along the near-null directions of a real Gram matrix.
+       After convergence coefficient parts reached the 18-bit limit, and 7 of
+       the 12 later iterations of ``loop_adapt`` rolled back.
+     - Target missed
+     - The refinement solves ``(A + lambda_r·S^-2)·dc = b`` with the new
+       register ``REFINED_LOADING``, whose reset value equals that of
+       ``LOADING``. Zero refines ``A`` alone.
+     - ``loop_adapt`` (eight iterations per chain, ``kept_after_convergence``
+       with at most one rollback per chain after the fourth), and
+       ``unit_solver`` at the reset refined loading.
+   * - One loading in unscaled coordinates loads columns whose powers lie up
+       to 64 times apart very unevenly, and missed -60 dB in 21 of 40
+       matrices at condition number 1e6.
+     - Target missed
+     - The loading is applied in the column-scaled coordinates of the
+       factor. Each correlator result gets 15 more fraction bits and the term
+       ``REFINED_LOADING·V_i·2^(2·h_i)``, so the loaded products stay exact.
+     - ``unit_solver``: every loaded correlator result against the model bit
+       for bit, and -60 dB at 1e6 at zero refined loading.
+   * - A write to ``LOADING`` or ``REFINED_LOADING`` during solve or refine
+       would load the factor and the refinement differently within one
+       solve.
+     - Target missed
+     - Both loadings are taken with the column shifts in the first cycle of
+       solve and held until it ends.
+     - ``settings_solve`` for ``LOADING``, and a top-level case for
+       ``REFINED_LOADING`` in the closed-loop cases of verification.
+   * - The solver's solution read port was combinational (a 24-way select, a
+       shift and a saturation), the solver's worst path before placement, and
+       after a pivot failure the ``dc`` items held partial substitutions.
+     - Timing, wrong data read
+     - The port is registered and the register block addresses it a cycle
+       ahead. ``dc`` reads zero after a pivot failure, as ``x0`` does.
+     - ``unit_solver`` (``dc`` and ``x0`` zero after a pivot failure),
+       ``adapt_solution`` and the register cases of memory 6.

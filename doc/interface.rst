@@ -428,6 +428,11 @@ description.
      - RW
      - 64
      - ``[8:0]`` beats between a commit request and its point, at most 256
+   * - 0x078
+     - ``REFINED_LOADING``
+     - RW
+     - 2
+     - ``[7:0]`` loading of the refined system in mantissa steps, as ``LOADING`` (zero refines ``A`` alone)
    * - 0x080 to 0x08C
      - ``DISCARD_TDD``, ``DISCARD_OBS``, ``DISCARD_CLIP``, ``DISCARD_LOWPWR``
      - RC
@@ -475,8 +480,10 @@ first, with sign-extended 18-bit coefficient parts. An accumulator item is the
 5, in two's complement. A solution item holds a 28-bit I mantissa in bits
 ``[27:0]``, a 28-bit Q mantissa in bits ``[55:28]`` and an unsigned exponent
 ``E`` in bits ``[61:56]``, for the value ``mantissa·2^-E``. Items 0 to 23
-are ``dc`` and items 24 to 47 are ``x0``. The pending coefficients stay
-readable after a stop has discarded them, until the next solve.
+are ``dc`` and items 24 to 47 are ``x0``. Both read as zero after a solve
+that ended with ``PIVOT_FAIL``, until the next solve. The pending
+coefficients stay readable after a stop has discarded them, until the next
+solve.
 A ``y`` item holds its 84 bits in bits ``[83:0]``, and bits 84 to 95 read as
 zero. After reset the current and previous coefficients of every chain are
 the identity postdistorter: item 0 reads 1.0 (I part 16384) and every other
@@ -694,8 +701,9 @@ except where the table names a single cycle in which the value is taken.
      - once, at the end of each capture try
    * - ``ALIGN_RATIO``
      - in the delay search of align
-   * - ``LOADING``
-     - in the first cycle of solve, and held for the whole solve
+   * - ``LOADING``, ``REFINED_LOADING``
+     - in the first cycle of solve, and held for the whole solve, so a write
+       during solve takes effect at the next iteration
    * - ``REFINE``
      - in solve, once at the end of the first substitutions, where zero
        skips the refinement, and then once in every refinement step, where

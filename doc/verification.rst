@@ -277,7 +277,8 @@ adaptation model: ``dv/unit/tablegen`` (every shift, clamps, repeated taps),
 gains just above and below the bound of the gain check, reader),
 ``dv/unit/correlator`` (exact sums for two lane rotations, product
 modes) and ``dv/unit/solver`` (first solve against SciPy, pivot failure,
-damped update).
+damped update, every loaded correlator result of the refinement bit for
+bit, refined errors at zero and at the reset refined loading).
 
 Adaptation cases
 ----------------
@@ -295,8 +296,10 @@ The cases after ``loop_adapt`` form the suite ``adapt_checks``
    * - ``loop_baseline``
      - the PA and receiver models reproduce the NumPy baseline
    * - ``loop_adapt``
-     - four iterations per chain in continuous mode, one chain initialised by
-       command and one with index shift 1, ACLR against the target
+     - eight iterations per chain in continuous mode, one chain initialised
+       by command and one with index shift 1, ACLR against the target, and at
+       most one rollback per chain after the fourth iteration
+       (``kept_after_convergence``)
    * - ``adapt_accumulators``
      - capture buffers, alignment and accumulators read back and matched
        bit for bit, two lane rotations identical

@@ -52,6 +52,7 @@
 #define SBD_REG_REFINE_THRESHOLD   0x06Cu
 #define SBD_REG_VERIFY_MARGIN      0x070u
 #define SBD_REG_COMMIT_LEAD        0x074u
+#define SBD_REG_REFINED_LOADING    0x078u
 #define SBD_REG_DISCARD_TDD        0x080u
 #define SBD_REG_DISCARD_OBS        0x084u
 #define SBD_REG_DISCARD_CLIP       0x088u
@@ -83,6 +84,7 @@
 #define SBD_RST_LOW_POWER          0x00100000u
 #define SBD_RST_ALIGN_RATIO        20u
 #define SBD_RST_LOADING            2u
+#define SBD_RST_REFINED_LOADING    2u
 #define SBD_RST_MU                 0x8000u
 #define SBD_RST_REFINE             12u
 #define SBD_RST_REFINE_THRESHOLD   0x100u

@@ -4,9 +4,10 @@
 // Registers of the adaptation engine and the chain gain limits, behind the
 // APB slave of sbd_regs. Reads are combinational and taken in the setup
 // phase, and writes and MEM_DATA steps happen at the access edge. MEM_DATA
-// reads of the buffer and accumulator RAMs come from a read issued every
-// idle cycle at the word address of the next cycle, and a read whose RAM
-// cycle fell while the engine was busy is refused.
+// reads of the buffer and accumulator RAMs and of the registered solver
+// solution come from a read issued every idle cycle at the word address of
+// the next cycle, and a read whose RAM cycle fell while the engine was busy
+// is refused.
 module sbd_engine_regs (
     input wire clk,
     input wire rst_n,

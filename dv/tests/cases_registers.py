@@ -41,6 +41,7 @@ SPEC = {
     "LOW_POWER": ("RW", 0x00100000, MAX32, None),
     "ALIGN_RATIO": ("RW", 20, 0xFF, None),
     "LOADING": ("RW", 2, 0xFF, None),
+    "REFINED_LOADING": ("RW", 2, 0xFF, None),
     "MU": ("RW", 0x8000, 0xFFFF, None),
     "REFINE": ("RW", 12, 0x1F, 20),
     "REFINE_THRESHOLD": ("RW", 0x100, MAX32, None),
@@ -386,8 +387,8 @@ def register_walk():
 
     # Plain read-write registers, each left at its own value
     plain = ["IRQ_ENABLE", "TBL_ADDR", "TBL_GAIN", "PULSE_ADDR", "MEM_ADDR", "SETTLE", "RETRY",
-             "CLIP_MAX", "LOW_POWER", "ALIGN_RATIO", "LOADING", "MU", "REFINE",
-             "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD"]
+             "CLIP_MAX", "LOW_POWER", "ALIGN_RATIO", "LOADING", "REFINED_LOADING", "MU",
+             "REFINE", "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD"]
     per_chain = ["CFR_THR1", "CFR_THR2", "CFR_GAIN1", "CFR_GAIN2", "ACT_TAPS", "COMMIT_BEAT",
                  "GAIN_LIMIT"]
     targets = [a(name) for name in plain]

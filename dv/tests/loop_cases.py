@@ -16,6 +16,7 @@ sm = loop.sm
 # Registers and memories beyond those of loop.py
 REG_LOADING = 0x060
 REG_MU = 0x064
+REG_REFINED_LOADING = 0x078
 REG_REFINE = 0x068
 REG_ALIGN_RATIO = 0x05C
 REG_RETRY = 0x050
@@ -392,6 +393,8 @@ KAPPA_REFINED = 1e6
 def solution_script():
     script = base_script()
     script.write(REG_MU, MU)
+    # The refinement target is stated for A alone, so the refined loading is zero here
+    script.write(REG_REFINED_LOADING, 0)
     for tag, chain, taps in SOLVE_RUNS:
         prepare_chain(script, chain, taps, 0, coefficients(taps, 2))
     for tag, chain, taps in SOLVE_RUNS:
