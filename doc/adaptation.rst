@@ -375,12 +375,70 @@ exit never leaves partway through a step. An exit after ``k`` steps gives
 the solution of ``REFINE = k``, but solve takes about 1,280 cycles longer,
 because the last step by ``REFINE`` skips those substitutions.
 
-Note that the Gram matrix of a real capture can be far worse conditioned
-than 1e6 (about 2e9 unscaled on the bench PA with the reset tap set). The
-loaded first solve is then a regularised solution, and the refinement moves
-towards the much larger unloaded one, so ``UNREFINED_ERR`` reads close to
-one although both solutions remove nearly the same error energy. It is a
-measure of the solver, not of the health of the loop.
+Refined loading after reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Gram matrix of a real capture can be far worse conditioned than 1e6
+(about 2e9 unscaled on the bench PA with the reset tap set). Its unloaded
+least-squares solution is then very large along the near-null directions,
+and coefficients that follow it reach the 18-bit limit. Tables built from
+them are many times worse than the ones in use, so a loop that refines ``A``
+alone rolls back most of its iterations once it has converged. The loading
+keeps those directions small, which is why the refinement must solve a
+loaded system in the loop.
+
+We chose the reset value of ``REFINED_LOADING`` in the NumPy loop model of
+the verify margin. Each chain of the bench is adapted for two iterations
+and then runs eight more under the verify rule at the reset margin, with
+the float64 solution of the loaded system in place of the solver, since
+that is what the refinement converges to
+(``python3 dv/unit/solver/loading_sweep.py``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``REFINED_LOADING``
+     - Rolled back, four chains
+     - Mean true error ratio of new to old tables
+     - Worst ACLR after the run
+   * - 0
+     - 32 of 32
+     - 4.2 to 35
+     - -32.7 dBc
+   * - 1
+     - 0 of 32
+     - 0.77 to 1.01
+     - -45.52 dBc
+   * - 2
+     - 0 of 32
+     - 0.78 to 1.02
+     - -45.50 dBc
+   * - 4
+     - 0 of 32
+     - 0.78 to 1.02
+     - -45.47 dBc
+   * - 16
+     - 0 of 32
+     - 0.77 to 1.01
+     - -45.52 dBc
+
+Any loading from 1 to 16 keeps the converged iterations, and zero does not.
+The reset value is 2, equal to the reset value of ``LOADING``. With equal
+loadings the factor approximates the very system that the refinement
+solves, which makes it a close preconditioner. A mismatch costs steps: at
+condition number 1e6 the unit bench reaches -102.3 dB in 12 steps with the
+factor loaded by 4 and the refinement by 2, but only -43.6 dB with the
+factor loaded by 2 and the refinement by 64. On the
+closed-loop bench, eight iterations per chain at the reset settings rolled
+back one iteration (the third of chain 3) and none after the fourth
+iteration of any chain, and left the ACLR at -45.51 dBc or better on every
+chain and side (``loop_adapt``).
+
+``UNREFINED_ERR`` still reads between 0.25 and 1.0 on the bench after the
+first round (16,705 to 65,535). The loaded system of a real capture stays
+ill conditioned, and the 18-bit first solve is allowed an error of
+``kappa·2^-15``, which can exceed one. The register is a measure of the
+solver, not of the health of the loop.
 
 Table generator
 ---------------
@@ -504,18 +562,16 @@ iterations, and those worse by a factor of two in about two of three. Tables
 whose error sits mainly on the peaks spread much more, and a single capture
 can miss them. With the reset margin, the model rolled back none of 240
 iterations after convergence (``python3 dv/tests/loop_verify.py --follow``).
-Note that the model uses the loaded first solve instead of the refined one.
-It reaches the same ACLR as the bench (about -46 dBc).
+Note that the model uses the float64 solution of the loaded system, which
+is the solution that the refinement converges to at the reset refined
+loading. It reaches the same ACLR as the bench (about -46 dBc).
 
-On the bench the refined solve behaves differently. In
-``verify_refined_tables`` (six single iterations on chain 0 with the reset
-settings), every iteration after the second drives some coefficient parts
-into saturation at -2^17. Three of these four sets of tables are 31 to 57
-times worse than the old ones in the model and are rolled back, as they
-should be. The fourth is 2.8 times worse and is kept, which a single capture
-allows when the error sits on a few peaks. We take the rollbacks that remain
-in ``loop_adapt`` at the reset margin to be of this kind, so they come from
-the solver and not from the spread.
+With the refined loading at zero, the refinement converges to the unloaded
+solution instead. In ``verify_refined_tables`` (six single iterations on
+chain 0) with a refinement of ``A`` alone, every iteration after the second
+drove some coefficient parts into saturation at -2^17, and three of these
+four sets of tables were 31 to 57 times worse than the old ones in the
+model. The verify rolled them back, as it should.
 
 Sequencer
 ---------
