@@ -35,7 +35,7 @@ module sbd_engine_regs (
     output wire [31:0] low_power,
     output wire [7:0] align_ratio,
     output wire [7:0] loading,
-    output wire [7:0] refined_loading,
+    output wire [7:0] refine_loading,
     output wire [15:0] mu,
     output wire [4:0] refine_steps,
     output wire [31:0] refine_thresh,
@@ -113,7 +113,7 @@ module sbd_engine_regs (
   localparam [REG_W-1:0] R_VERIFY_MARGIN = 6'd12;
   localparam [REG_W-1:0] R_COMMIT_LEAD = 6'd13;
   localparam [REG_W-1:0] R_DISCARD = 6'd14;
-  localparam [REG_W-1:0] R_REFINED_LOADING = 6'd36;
+  localparam [REG_W-1:0] R_REFINED = 6'd35;
   localparam [REG_W-1:0] R_ALIGN_DELAY = 6'd18;
   localparam [REG_W-1:0] R_GAIN_I = 6'd19;
   localparam [REG_W-1:0] R_GAIN_Q = 6'd20;
@@ -150,41 +150,42 @@ module sbd_engine_regs (
     begin
       word = addr & WORD_MASK;
       case (word)
-        `SBD_REG_SEQ_CTRL:        reg_number = R_SEQ_CTRL;
-        `SBD_REG_SEQ_CMD:         reg_number = R_SEQ_CMD;
-        `SBD_REG_SEQ_STATUS:      reg_number = R_SEQ_STATUS;
-        `SBD_REG_SETTLE:          reg_number = R_SETTLE;
-        `SBD_REG_RETRY:           reg_number = R_RETRY;
-        `SBD_REG_CLIP_MAX:        reg_number = R_CLIP_MAX;
-        `SBD_REG_LOW_POWER:       reg_number = R_LOW_POWER;
-        `SBD_REG_ALIGN_RATIO:     reg_number = R_ALIGN_RATIO;
-        `SBD_REG_LOADING:         reg_number = R_LOADING;
-        `SBD_REG_MU:              reg_number = R_MU;
-        `SBD_REG_REFINE:          reg_number = R_REFINE;
-        `SBD_REG_REFINE_THRESH:   reg_number = R_REFINE_THRESH;
-        `SBD_REG_VERIFY_MARGIN:   reg_number = R_VERIFY_MARGIN;
-        `SBD_REG_COMMIT_LEAD:     reg_number = R_COMMIT_LEAD;
-        `SBD_REG_REFINED_LOADING: reg_number = R_REFINED_LOADING;
-        `SBD_REG_DISCARD_TDD:     reg_number = R_DISCARD;
-        `SBD_REG_DISCARD_OBS:     reg_number = R_DISCARD + 6'd1;
-        `SBD_REG_DISCARD_CLIP:    reg_number = R_DISCARD + 6'd2;
-        `SBD_REG_DISCARD_LOWPWR:  reg_number = R_DISCARD + 6'd3;
-        `SBD_REG_ALIGN_DELAY:     reg_number = R_ALIGN_DELAY;
-        `SBD_REG_GAIN_I:          reg_number = R_GAIN_I;
-        `SBD_REG_GAIN_Q:          reg_number = R_GAIN_Q;
-        `SBD_REG_DC_I:            reg_number = R_DC_I;
-        `SBD_REG_DC_Q:            reg_number = R_DC_Q;
-        `SBD_REG_RECIP_I:         reg_number = R_RECIP_I;
-        `SBD_REG_RECIP_Q:         reg_number = R_RECIP_Q;
-        `SBD_REG_RECIP_SHIFT:     reg_number = R_RECIP_SHIFT;
-        `SBD_REG_FARROW0:         reg_number = R_FARROW;
-        `SBD_REG_FARROW1:         reg_number = R_FARROW + 6'd1;
-        `SBD_REG_FARROW2:         reg_number = R_FARROW + 6'd2;
-        `SBD_REG_FARROW3:         reg_number = R_FARROW + 6'd3;
-        `SBD_REG_ITER_CYCLES:     reg_number = R_ITER_CYCLES;
-        `SBD_REG_UNREFINED_ERR:   reg_number = R_UNREFINED;
-        `SBD_REG_MEM_ADDR:        reg_number = R_MEM_ADDR;
-        `SBD_REG_MEM_DATA:        reg_number = R_MEM_DATA;
+        `SBD_REG_SEQ_CTRL:       reg_number = R_SEQ_CTRL;
+        `SBD_REG_SEQ_CMD:        reg_number = R_SEQ_CMD;
+        `SBD_REG_SEQ_STATUS:     reg_number = R_SEQ_STATUS;
+        `SBD_REG_SETTLE:         reg_number = R_SETTLE;
+        `SBD_REG_RETRY:          reg_number = R_RETRY;
+        `SBD_REG_CLIP_MAX:       reg_number = R_CLIP_MAX;
+        `SBD_REG_LOW_POWER:      reg_number = R_LOW_POWER;
+        `SBD_REG_ALIGN_RATIO:    reg_number = R_ALIGN_RATIO;
+        `SBD_REG_LOADING:        reg_number = R_LOADING;
+        `SBD_REG_MU:             reg_number = R_MU;
+        `SBD_REG_REFINE:         reg_number = R_REFINE;
+        `SBD_REG_REFINE_THRESH:  reg_number = R_REFINE_THRESH;
+        `SBD_REG_VERIFY_MARGIN:  reg_number = R_VERIFY_MARGIN;
+        `SBD_REG_COMMIT_LEAD:    reg_number = R_COMMIT_LEAD;
+        `SBD_REG_DISCARD_TDD:    reg_number = R_DISCARD;
+        `SBD_REG_DISCARD_OBS:    reg_number = R_DISCARD + 6'd1;
+        `SBD_REG_DISCARD_CLIP:   reg_number = R_DISCARD + 6'd2;
+        `SBD_REG_DISCARD_LOWPWR: reg_number = R_DISCARD + 6'd3;
+        `SBD_REG_ALIGN_DELAY:    reg_number = R_ALIGN_DELAY;
+        `SBD_REG_GAIN_I:         reg_number = R_GAIN_I;
+        `SBD_REG_GAIN_Q:         reg_number = R_GAIN_Q;
+        `SBD_REG_DC_I:           reg_number = R_DC_I;
+        `SBD_REG_DC_Q:           reg_number = R_DC_Q;
+        `SBD_REG_RECIP_I:        reg_number = R_RECIP_I;
+        `SBD_REG_RECIP_Q:        reg_number = R_RECIP_Q;
+        `SBD_REG_RECIP_SHIFT:    reg_number = R_RECIP_SHIFT;
+        `SBD_REG_FARROW0:        reg_number = R_FARROW;
+        `SBD_REG_FARROW1:        reg_number = R_FARROW + 6'd1;
+        `SBD_REG_FARROW2:        reg_number = R_FARROW + 6'd2;
+        `SBD_REG_FARROW3:        reg_number = R_FARROW + 6'd3;
+        `SBD_REG_ITER_CYCLES:    reg_number = R_ITER_CYCLES;
+        `SBD_REG_UNREFINED_ERR:  reg_number = R_UNREFINED;
+        `SBD_REG_MEM_ADDR:       reg_number = R_MEM_ADDR;
+        `SBD_REG_MEM_DATA:       reg_number = R_MEM_DATA;
+
+        `SBD_REG_REFINED_LOADING: reg_number = R_REFINED;
         default: begin
           if (word[OFFSET_W-1:0] == {{(OFFSET_W - 8) {1'b0}}, `SBD_REG_GAIN_LIMIT} &&
               word[ADDR_W-1:OFFSET_W] >= 1 && word[ADDR_W-1:OFFSET_W] <= CH) begin
@@ -261,28 +262,30 @@ module sbd_engine_regs (
           mask_reg  <= access_wdata[`SBD_SEQ_CTRL_MASK_LSB+:CH];
           rot_reg   <= access_wdata[`SBD_SEQ_CTRL_ROT_LSB+:`SBD_SEQ_ROT_W];
         end
-        R_SETTLE:          settle_reg <= access_wdata[15:0];
+        R_SETTLE:        settle_reg <= access_wdata[15:0];
         R_RETRY: begin
           tries_reg   <= access_wdata[`SBD_RETRY_TRIES_LSB+:`SBD_RETRY_TRIES_W];
           holdoff_reg <= access_wdata[`SBD_RETRY_HOLDOFF_LSB+:`SBD_RETRY_HOLDOFF_W];
         end
-        R_CLIP_MAX:        clip_max_reg <= access_wdata[15:0];
-        R_LOW_POWER:       low_power_reg <= access_wdata;
-        R_ALIGN_RATIO:     align_ratio_reg <= access_wdata[7:0];
-        R_LOADING:         loading_reg <= access_wdata[7:0];
-        R_REFINED_LOADING: refined_reg <= access_wdata[7:0];
-        R_MU:              mu_reg <= access_wdata[15:0];
-        R_REFINE:          refine_reg <= access_wdata[4:0];
-        R_REFINE_THRESH:   refine_thresh_reg <= access_wdata;
-        R_VERIFY_MARGIN:   margin_reg <= access_wdata[15:0];
-        R_COMMIT_LEAD:     lead_reg <= access_wdata[8:0];
-        default:           ;
+        R_CLIP_MAX:      clip_max_reg <= access_wdata[15:0];
+        R_LOW_POWER:     low_power_reg <= access_wdata;
+        R_ALIGN_RATIO:   align_ratio_reg <= access_wdata[7:0];
+        R_LOADING:       loading_reg <= access_wdata[7:0];
+        R_REFINED:       refined_reg <= access_wdata[7:0];
+        R_MU:            mu_reg <= access_wdata[15:0];
+        R_REFINE:        refine_reg <= access_wdata[4:0];
+        R_REFINE_THRESH: refine_thresh_reg <= access_wdata;
+        R_VERIFY_MARGIN: margin_reg <= access_wdata[15:0];
+        R_COMMIT_LEAD:   lead_reg <= access_wdata[8:0];
+        default:         ;
       endcase
       if (solve_done && !pivot_fail) begin
         unrefined_reg <= unrefined_err;
       end
     end
   end
+
+  assign refine_loading = refined_reg;
 
   // Gain limits
   wire [CH*LIMIT_W-1:0] limit_all;
@@ -546,21 +549,21 @@ module sbd_engine_regs (
         read_value[`SBD_SEQ_STATUS_STOP]                      = stop_pending;
         read_value[`SBD_SEQ_STATUS_SKIP_LSB+:CH]              = skipped;
       end
-      R_SETTLE:          read_value[15:0] = settle_reg;
+      R_SETTLE:        read_value[15:0] = settle_reg;
       R_RETRY: begin
         read_value[`SBD_RETRY_TRIES_LSB+:`SBD_RETRY_TRIES_W]     = tries_reg;
         read_value[`SBD_RETRY_HOLDOFF_LSB+:`SBD_RETRY_HOLDOFF_W] = holdoff_reg;
       end
-      R_CLIP_MAX:        read_value[15:0] = clip_max_reg;
-      R_LOW_POWER:       read_value = low_power_reg;
-      R_ALIGN_RATIO:     read_value[7:0] = align_ratio_reg;
-      R_LOADING:         read_value[7:0] = loading_reg;
-      R_REFINED_LOADING: read_value[7:0] = refined_reg;
-      R_MU:              read_value[15:0] = mu_reg;
-      R_REFINE:          read_value[4:0] = refine_reg;
-      R_REFINE_THRESH:   read_value = refine_thresh_reg;
-      R_VERIFY_MARGIN:   read_value[15:0] = margin_reg;
-      R_COMMIT_LEAD:     read_value[8:0] = lead_reg;
+      R_CLIP_MAX:      read_value[15:0] = clip_max_reg;
+      R_LOW_POWER:     read_value = low_power_reg;
+      R_ALIGN_RATIO:   read_value[7:0] = align_ratio_reg;
+      R_LOADING:       read_value[7:0] = loading_reg;
+      R_REFINED:       read_value[7:0] = refined_reg;
+      R_MU:            read_value[15:0] = mu_reg;
+      R_REFINE:        read_value[4:0] = refine_reg;
+      R_REFINE_THRESH: read_value = refine_thresh_reg;
+      R_VERIFY_MARGIN: read_value[15:0] = margin_reg;
+      R_COMMIT_LEAD:   read_value[8:0] = lead_reg;
       R_DISCARD, R_DISCARD + 6'd1, R_DISCARD + 6'd2, R_DISCARD + 6'd3: begin
         read_value = discard_all[(setup_reg-R_DISCARD)*CNT_W+:CNT_W];
       end
@@ -568,54 +571,53 @@ module sbd_engine_regs (
         read_value[7:0] = delay_int;
         read_value[`SBD_ALIGN_DELAY_FRAC_LSB+:16] = delay_frac;
       end
-      R_GAIN_I:          read_value = sign_part(gain[0+:PART_W]);
-      R_GAIN_Q:          read_value = sign_part(gain[PART_W+:PART_W]);
-      R_DC_I:            read_value = sign_part(dc[0+:PART_W]);
-      R_DC_Q:            read_value = sign_part(dc[PART_W+:PART_W]);
-      R_RECIP_I:         read_value = sign_part(recip[0+:PART_W]);
-      R_RECIP_Q:         read_value = sign_part(recip[PART_W+:PART_W]);
-      R_RECIP_SHIFT:     read_value[5:0] = recip_shift;
+      R_GAIN_I:        read_value = sign_part(gain[0+:PART_W]);
+      R_GAIN_Q:        read_value = sign_part(gain[PART_W+:PART_W]);
+      R_DC_I:          read_value = sign_part(dc[0+:PART_W]);
+      R_DC_Q:          read_value = sign_part(dc[PART_W+:PART_W]);
+      R_RECIP_I:       read_value = sign_part(recip[0+:PART_W]);
+      R_RECIP_Q:       read_value = sign_part(recip[PART_W+:PART_W]);
+      R_RECIP_SHIFT:   read_value[5:0] = recip_shift;
       R_FARROW, R_FARROW + 6'd1, R_FARROW + 6'd2, R_FARROW + 6'd3: begin
         read_value = sign_part(farrow_coef[(setup_reg-R_FARROW)*PART_W+:PART_W]);
       end
-      R_ITER_CYCLES:     read_value = iter_cycles;
-      R_UNREFINED:       read_value[15:0] = unrefined_reg;
+      R_ITER_CYCLES:   read_value = iter_cycles;
+      R_UNREFINED:     read_value[15:0] = unrefined_reg;
       R_MEM_ADDR: begin
         read_value[`SBD_MEM_ADDR_WORD_LSB+:WORD_W] = mem_word_reg;
         read_value[`SBD_MEM_ADDR_MEM_LSB+:SEL_W] = mem_sel_reg;
         read_value[`SBD_MEM_ADDR_CHAIN_LSB+:CHAIN_W] = mem_chain_reg;
       end
-      R_MEM_DATA:        read_value = mem_value;
-      R_GAIN_LIMIT:      read_value[LIMIT_W-1:0] = limit_all[setup_chain*LIMIT_W+:LIMIT_W];
-      default:           ;
+      R_MEM_DATA:      read_value = mem_value;
+      R_GAIN_LIMIT:    read_value[LIMIT_W-1:0] = limit_all[setup_chain*LIMIT_W+:LIMIT_W];
+      default:         ;
     endcase
   end
 
-  assign hit             = setup_reg != R_NONE;
-  assign rdata           = read_value;
+  assign hit           = setup_reg != R_NONE;
+  assign rdata         = read_value;
 
   // Outputs
-  assign mode            = mode_reg;
-  assign seq_chain       = chain_reg;
-  assign mask            = mask_reg;
-  assign lane_rot        = rot_reg;
-  assign cmd_start       = write_reg == R_SEQ_CMD && access_wdata[`SBD_SEQ_CMD_START];
-  assign cmd_stop        = write_reg == R_SEQ_CMD && access_wdata[`SBD_SEQ_CMD_STOP];
-  assign cmd_init        = write_reg == R_SEQ_CMD && access_wdata[`SBD_SEQ_CMD_INIT];
-  assign settle          = settle_reg;
-  assign tries           = tries_reg;
-  assign holdoff         = holdoff_reg;
-  assign clip_max        = clip_max_reg;
-  assign low_power       = low_power_reg;
-  assign align_ratio     = align_ratio_reg;
-  assign loading         = loading_reg;
-  assign refined_loading = refined_reg;
-  assign mu              = mu_reg;
-  assign refine_steps    = refine_reg;
-  assign refine_thresh   = refine_thresh_reg;
-  assign verify_margin   = margin_reg;
-  assign commit_lead     = lead_reg;
-  assign gain_limit      = limit_all;
-  assign coef_wr_en      = write_reg == R_MEM_DATA;
+  assign mode          = mode_reg;
+  assign seq_chain     = chain_reg;
+  assign mask          = mask_reg;
+  assign lane_rot      = rot_reg;
+  assign cmd_start     = write_reg == R_SEQ_CMD && access_wdata[`SBD_SEQ_CMD_START];
+  assign cmd_stop      = write_reg == R_SEQ_CMD && access_wdata[`SBD_SEQ_CMD_STOP];
+  assign cmd_init      = write_reg == R_SEQ_CMD && access_wdata[`SBD_SEQ_CMD_INIT];
+  assign settle        = settle_reg;
+  assign tries         = tries_reg;
+  assign holdoff       = holdoff_reg;
+  assign clip_max      = clip_max_reg;
+  assign low_power     = low_power_reg;
+  assign align_ratio   = align_ratio_reg;
+  assign loading       = loading_reg;
+  assign mu            = mu_reg;
+  assign refine_steps  = refine_reg;
+  assign refine_thresh = refine_thresh_reg;
+  assign verify_margin = margin_reg;
+  assign commit_lead   = lead_reg;
+  assign gain_limit    = limit_all;
+  assign coef_wr_en    = write_reg == R_MEM_DATA;
 
 endmodule

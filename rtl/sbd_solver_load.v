@@ -21,7 +21,7 @@ module sbd_solver_load #(
     input  wire                  rst_n,
     input  wire                  start,
     input  wire [    LOAD_W-1:0] loading,
-    input  wire [    LOAD_W-1:0] refined_loading,
+    input  wire [    LOAD_W-1:0] refine_loading,
     output reg  [    LOAD_W-1:0] refined_held,
     output wire                  busy,
     output reg                   done,
@@ -96,7 +96,7 @@ module sbd_solver_load #(
             addr_reg     <= {RD_ADDR_W{1'b0}};
             row_reg      <= 5'd0;
             loading_reg  <= loading;
-            refined_held <= refined_loading;
+            refined_held <= refine_loading;
           end
         end
         ST_DIAG: begin

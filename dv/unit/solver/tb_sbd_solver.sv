@@ -16,7 +16,7 @@ module tb_sbd_solver;
   logic                  rst_n = 1'b0;
   logic                  start = 1'b0;
   logic [           7:0] loading;
-  logic [           7:0] refined_loading;
+  logic [           7:0] refine_loading;
   logic [          15:0] mu;
   logic [           4:0] refine_steps;
   logic [          31:0] refine_thresh;
@@ -50,7 +50,7 @@ module tb_sbd_solver;
       .rst_n        (rst_n),
       .start        (start),
       .loading      (loading),
-      .refined_loading(refined_loading),
+      .refine_loading(refine_loading),
       .mu           (mu),
       .refine_steps (refine_steps),
       .refine_thresh(refine_thresh),
@@ -221,7 +221,7 @@ module tb_sbd_solver;
         acc_mem[a] = word;
       end
       loading      <= 8'(load_value);
-      refined_loading <= 8'(refined_value);
+      refine_loading <= 8'(refined_value);
       mu           <= 16'(mu_value);
       refine_steps <= 5'(steps_value);
       refine_thresh <= 32'(thresh_value);
