@@ -1,8 +1,9 @@
 // Storage and control of the vector passes. We keep the vectors x, p and r
-// and their exponents, run the stage pipeline of a pass, read the operands
-// and form the shift amounts for the scaling, product and sum units, and
-// write the results back, normalising r or dc into the vector file. The
-// inner product of the pass is accumulated here.
+// and their exponents, run the stage pipeline of a pass, read the operands,
+// add the loading term to each correlator result, form the shift amounts for
+// the scaling, product and sum units, and write the results back, normalising
+// r or dc into the vector file. The inner product of the pass is accumulated
+// here.
 module sbd_solver_pass_core #(
     parameter N       = 24,
     parameter VEC_W   = 28,
