@@ -136,8 +136,8 @@ the case names of ``make test``.
      - Target missed
      - Both loadings are taken with the column shifts in the first cycle of
        solve and held until it ends.
-     - ``settings_solve`` for ``LOADING``, and a top-level case for
-       ``REFINED_LOADING`` in the closed-loop cases of verification.
+     - ``settings_solve`` for ``LOADING``, and the closed-loop loading
+       cases (``loop_loading``) for both registers.
    * - The solver's solution read port was combinational (a 24-way select, a
        shift and a saturation), the solver's worst path before placement, and
        after a pivot failure the ``dc`` items held partial substitutions.
