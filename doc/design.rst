@@ -464,19 +464,6 @@ delays the bypass bit of the chain along with ``x`` and shows a bypassed
 verify beat as not valid, so the capture is discarded and, once its tries
 run out, the iteration rolls back.
 
-Solver readback
-~~~~~~~~~~~~~~~
-
-The solution items of ``MEM_DATA`` (memory 6) come from a registered port of
-the solver. The register block addresses it with the item of the next
-cycle, as it does the capture and accumulator RAMs, so the word is in place
-in the setup phase of the read. The select of one of 24 entries, the shift
-by its exponent and the saturation therefore end in a flop inside the
-solver instead of running on into the register block, where they were the
-solver's longest path before placement. A solve that ends with a pivot
-failure leaves the vector file with partial substitutions, so both ``dc``
-and ``x0`` read as zero until the next solve.
-
 Table and tap ownership
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -492,3 +479,16 @@ its last locked step, and the register block marks the shadow bank not
 loaded. A software commit is refused while bypass is clear and the shadow
 bank is not loaded, and bypass cannot be cleared while a commit to such a
 bank is pending, so rejected or unjudged tables never reach the DAC.
+
+Solver readback
+~~~~~~~~~~~~~~~
+
+The solution items of ``MEM_DATA`` (memory 6) come from a registered port of
+the solver. The register block addresses it with the item of the next
+cycle, as it does the capture and accumulator RAMs, so the word is in place
+in the setup phase of the read. The select of one of 24 entries, the shift
+by its exponent and the saturation therefore end in a flop inside the
+solver instead of running on into the register block, where they were the
+solver's longest path before placement. A solve that ends with a pivot
+failure leaves the vector file with partial substitutions, so both ``dc``
+and ``x0`` read as zero until the next solve.

@@ -47,12 +47,12 @@
 #define SBD_REG_LOW_POWER          0x058u
 #define SBD_REG_ALIGN_RATIO        0x05Cu
 #define SBD_REG_LOADING            0x060u
+#define SBD_REG_REFINED_LOADING    0x078u
 #define SBD_REG_MU                 0x064u
 #define SBD_REG_REFINE             0x068u
 #define SBD_REG_REFINE_THRESHOLD   0x06Cu
 #define SBD_REG_VERIFY_MARGIN      0x070u
 #define SBD_REG_COMMIT_LEAD        0x074u
-#define SBD_REG_REFINED_LOADING    0x078u
 #define SBD_REG_DISCARD_TDD        0x080u
 #define SBD_REG_DISCARD_OBS        0x084u
 #define SBD_REG_DISCARD_CLIP       0x088u

@@ -387,12 +387,13 @@ def register_walk():
 
     # Plain read-write registers, each left at its own value
     plain = ["IRQ_ENABLE", "TBL_ADDR", "TBL_GAIN", "PULSE_ADDR", "MEM_ADDR", "SETTLE", "RETRY",
-             "CLIP_MAX", "LOW_POWER", "ALIGN_RATIO", "LOADING", "REFINED_LOADING", "MU",
-             "REFINE", "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD"]
+             "CLIP_MAX", "LOW_POWER", "ALIGN_RATIO", "LOADING", "MU", "REFINE",
+             "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD"]
     per_chain = ["CFR_THR1", "CFR_THR2", "CFR_GAIN1", "CFR_GAIN2", "ACT_TAPS", "COMMIT_BEAT",
                  "GAIN_LIMIT"]
     targets = [a(name) for name in plain]
     targets += [a(name, chain) for chain in range(CHAINS) for name in per_chain]
+    targets.append(a("REFINED_LOADING"))
     for index, addr in enumerate(targets):
         regs.walk(addr, strobe=index)
         regs.write_signature(addr)

@@ -37,10 +37,10 @@ def reset_reads(script, tag, chain):
     script.cmds.append(("DUMP", script.cycle - 1, DUMP_LENGTH, 0xF))
     expected = [(H.SBD_REG_IRQ_STATUS, 0), (H.SBD_REG_IRQ_ENABLE, 0), (H.SBD_REG_SEQ_CTRL, 0),
                 (H.SBD_REG_MEM_ADDR, 0), (H.SBD_REG_BEAT_COUNT, None)]
-    for name in ("SETTLE", "RETRY", "CLIP_MAX", "LOW_POWER", "ALIGN_RATIO", "LOADING",
-                 "REFINED_LOADING", "MU", "REFINE", "REFINE_THRESHOLD", "VERIFY_MARGIN",
-                 "COMMIT_LEAD"):
+    for name in ("SETTLE", "RETRY", "CLIP_MAX", "LOW_POWER", "ALIGN_RATIO", "LOADING", "MU",
+                 "REFINE", "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD"):
         expected.append((getattr(H, "SBD_REG_" + name), getattr(H, "SBD_RST_" + name)))
+    expected.append((H.SBD_REG_REFINED_LOADING, H.SBD_RST_REFINED_LOADING))
     for name in ("DISCARD_TDD", "DISCARD_OBS", "DISCARD_CLIP", "DISCARD_LOWPWR", "ALIGN_DELAY",
                  "GAIN_I", "GAIN_Q", "DC_I", "DC_Q", "RECIP_I", "RECIP_Q", "RECIP_SHIFT",
                  "ITER_CYCLES", "UNREFINED_ERR"):
