@@ -299,9 +299,10 @@ an 8-bit product and one shift by twice the column shift, so the sum is
 exact for every ``h_i``. These loaded results are the values that the unit
 bench compares with the model (``loaded_product`` and ``loaded_residual``).
 
-``LOADING``, ``REFINED_LOADING`` and the column shifts are taken together in
-the first cycle of solve and held until the solve ends, so a write to
-either register during solve or refine takes effect at the next iteration.
+``LOADING`` and ``REFINED_LOADING`` are taken in the first cycle of solve,
+the column shifts are formed from the diagonal as the load starts, and all
+of them are held until the solve ends. A write to either register during
+solve or refine therefore takes effect at the next iteration.
 
 The unrefined error ``|x0 - x_final| / |x_final|`` is reported.
 
