@@ -435,8 +435,8 @@ back one iteration (the third of chain 3) and none after the fourth
 iteration of any chain, and left the ACLR at -45.51 dBc or better on every
 chain and side (``loop_adapt``).
 
-``UNREFINED_ERR`` still reads between 0.25 and 1.0 on the bench after the
-first round (16,705 to 65,535). The loaded system of a real capture stays
+``UNREFINED_ERR`` still reads between 0.25 and 1.0 in the iterations of
+``loop_adapt`` (16,705 to 65,535). The loaded system of a real capture stays
 ill conditioned, and the 18-bit first solve is allowed an error of
 ``kappa·2^-15``, which can exceed one. The register is a measure of the
 solver, not of the health of the loop.
