@@ -66,8 +66,9 @@ module sbd_solver_pass #(
   localparam integer PROD_W = 2 * MW;
 
   // Storage and control
-  wire [LOADED_W-1:0] loaded_i;
-  wire [LOADED_W-1:0] loaded_q;
+  wire [LOADED_W-1:0] term_i;
+  wire [LOADED_W-1:0] term_q;
+  wire [LEN_W-1:0] q_len;
   wire diff;
   wire [RW-1:0] r_old_i;
   wire [RW-1:0] r_old_q;
@@ -135,7 +136,6 @@ module sbd_solver_pass #(
       .rho_base    (rho_base),
       .acc_rd_en   (acc_rd_en),
       .acc_rd_addr (acc_rd_addr),
-      .acc_rd_data (acc_rd_data),
       .x0_index    (x0_index),
       .x0_fixed    (x0_fixed),
       .vec_addr    (vec_addr),
@@ -144,8 +144,9 @@ module sbd_solver_pass #(
       .file_exp    (file_exp),
       .row_shift   (row_shift),
       .loading     (loading),
-      .loaded_i    (loaded_i),
-      .loaded_q    (loaded_q),
+      .term_i      (term_i),
+      .term_q      (term_q),
+      .q_len       (q_len),
       .vec_wr_en   (vec_wr_en),
       .vec_wr_index(vec_wr_index),
       .vec_wr_mant (vec_wr_mant),
@@ -196,17 +197,21 @@ module sbd_solver_pass #(
   sbd_solver_pass_scale #(
       .VEC_W  (VEC_W),
       .V_W    (V_W),
-      .FIELD_W(LOADED_W),
+      .FIELD_W(FIELD_W),
       .RW     (RW),
       .PW     (PW),
       .MW     (MW),
-      .SE_W   (SE_W)
+      .SE_W   (SE_W),
+      .LEN_W  (LEN_W)
   ) u_scale (
       .clk     (clk),
       .init    (init),
       .diff    (diff),
-      .rd_i    (loaded_i),
-      .rd_q    (loaded_q),
+      .rd_i    (acc_rd_data[FIELD_W-1:0]),
+      .rd_q    (acc_rd_data[2*FIELD_W-1:FIELD_W]),
+      .term_i  (term_i),
+      .term_q  (term_q),
+      .q_len   (q_len),
       .r_old_i (r_old_i),
       .r_old_q (r_old_q),
       .x_op_i  (x_op_i),

@@ -44,7 +44,6 @@ module sbd_solver_pass_core #(
     // Sources
     output wire                        acc_rd_en,
     output wire        [          8:0] acc_rd_addr,
-    input  wire        [2*FIELD_W-1:0] acc_rd_data,
     output wire        [$clog2(N)-1:0] x0_index,
     input  wire        [    2*V_W-1:0] x0_fixed,
     input  wire        [$clog2(N)-1:0] vec_addr,
@@ -53,8 +52,9 @@ module sbd_solver_pass_core #(
     input  wire        [  N*EXP_W-1:0] file_exp,
     input  wire        [N*SHIFT_W-1:0] row_shift,
     input  wire        [          7:0] loading,
-    output wire        [ FIELD_W+15:0] loaded_i,
-    output wire        [ FIELD_W+15:0] loaded_q,
+    output wire        [ FIELD_W+15:0] term_i,
+    output wire        [ FIELD_W+15:0] term_q,
+    input  wire        [    LEN_W-1:0] q_len,
     output reg                         vec_wr_en,
     output reg         [$clog2(N)-1:0] vec_wr_index,
     output reg         [  2*VEC_W-1:0] vec_wr_mant,
@@ -250,8 +250,6 @@ module sbd_solver_pass_core #(
   // Operand stage: values and shift amounts of the scaling units
   wire [INDEX_W-1:0] index_op = index_reg[S_OPERAND];
   wire [2:0] pass_op = pass_reg[S_OPERAND];
-  wire signed [FIELD_W-1:0] rd_i = acc_rd_data[FIELD_W-1:0];
-  wire signed [FIELD_W-1:0] rd_q = acc_rd_data[2*FIELD_W-1:FIELD_W];
   wire signed [V_W-1:0] x0_i = x0_fixed[V_W-1:0];
   wire signed [V_W-1:0] x0_q = x0_fixed[2*V_W-1:V_W];
 
@@ -266,8 +264,9 @@ module sbd_solver_pass_core #(
   assign z_shift = z_min_wide - z_sol_wide - S_SPLIT;
 
   // Loading term lambda_r 2^(2h) V of the vector V the correlator used, x0
-  // for the residual and p for the product. The correlator result gets 15
-  // more fraction bits first, so the sum is exact for every shift h.
+  // for the residual and p for the product, negated for the residual. The
+  // scaling unit adds it to the correlator result, which it first gives 15
+  // more fraction bits, so the sum is exact for every shift h.
   wire [INDEX_W-1:0] index_pick = index_reg[S_READ-1];
   wire signed [PW-1:0] pick_p_i = p_i_reg[index_pick];
   wire signed [PW-1:0] pick_p_q = p_q_reg[index_pick];
@@ -275,44 +274,31 @@ module sbd_solver_pass_core #(
   reg signed [V_W-1:0] pick_i_reg;
   reg signed [V_W-1:0] pick_q_reg;
   reg [SHIFT_W:0] pick_up_reg;
-  reg signed [TERM_W-1:0] term_i_reg;
-  reg signed [TERM_W-1:0] term_q_reg;
-  reg [SHIFT_W:0] term_up_reg;
+  reg pick_negate_reg;
+  reg signed [LOADED_W-1:0] term_i_reg;
+  reg signed [LOADED_W-1:0] term_q_reg;
+
+  wire signed [TERM_W-1:0] product_i = $signed({1'b0, loading}) * pick_i_reg;
+  wire signed [TERM_W-1:0] product_q = $signed({1'b0, loading}) * pick_q_reg;
+  wire signed [LOADED_W-1:0] up_i = {{(LOADED_W - TERM_W) {product_i[TERM_W-1]}}, product_i} <<<
+      pick_up_reg;
+  wire signed [LOADED_W-1:0] up_q = {{(LOADED_W - TERM_W) {product_q[TERM_W-1]}}, product_q} <<<
+      pick_up_reg;
 
   always @(posedge clk) begin
-    pick_i_reg  <= init ? x_i_reg[index_pick] : {{(V_W - PW) {pick_p_i[PW-1]}}, pick_p_i};
-    pick_q_reg  <= init ? x_q_reg[index_pick] : {{(V_W - PW) {pick_p_q[PW-1]}}, pick_p_q};
-    pick_up_reg <= {row_shift[index_pick*SHIFT_W+:SHIFT_W], 1'b0};
-    term_i_reg  <= $signed({1'b0, loading}) * pick_i_reg;
-    term_q_reg  <= $signed({1'b0, loading}) * pick_q_reg;
-    term_up_reg <= pick_up_reg;
+    pick_i_reg      <= init ? x_i_reg[index_pick] : {{(V_W - PW) {pick_p_i[PW-1]}}, pick_p_i};
+    pick_q_reg      <= init ? x_q_reg[index_pick] : {{(V_W - PW) {pick_p_q[PW-1]}}, pick_p_q};
+    pick_up_reg     <= {row_shift[index_pick*SHIFT_W+:SHIFT_W], 1'b0};
+    pick_negate_reg <= init;
+    term_i_reg      <= pick_negate_reg ? -up_i : up_i;
+    term_q_reg      <= pick_negate_reg ? -up_q : up_q;
   end
 
-  wire signed [LOADED_W-1:0] term_wide_i = {
-    {(LOADED_W - TERM_W) {term_i_reg[TERM_W-1]}}, term_i_reg
-  } <<< term_up_reg;
-  wire signed [LOADED_W-1:0] term_wide_q = {
-    {(LOADED_W - TERM_W) {term_q_reg[TERM_W-1]}}, term_q_reg
-  } <<< term_up_reg;
-  wire signed [LOADED_W-1:0] field_i = {rd_i[FIELD_W-1], rd_i, 15'd0};
-  wire signed [LOADED_W-1:0] field_q = {rd_q[FIELD_W-1], rd_q, 15'd0};
+  assign term_i = term_i_reg;
+  assign term_q = term_q_reg;
 
-  assign loaded_i = init ? field_i - term_wide_i : field_i + term_wide_i;
-  assign loaded_q = init ? field_q - term_wide_q : field_q + term_wide_q;
-
-  // Lengths of q and x0
-  wire [LEN_W-1:0] rd_len;
+  // Length of x0
   wire [LEN_W-1:0] x0_len;
-
-  sbd_solver_len #(
-      .IN_W (LOADED_W),
-      .LEN_W(LEN_W)
-  ) u_q_len (
-      .clk    (clk),
-      .in_i   (loaded_i),
-      .in_q   (loaded_q),
-      .out_len(rd_len)
-  );
 
   sbd_solver_len #(
       .IN_W (V_W),
@@ -459,8 +445,8 @@ module sbd_solver_pass_core #(
   always @(posedge clk) begin
     if (corr_begin) begin
       q_len_reg <= 7'd1;
-    end else if (stage_is(S_OPERAND + 1, P_LEN) && rd_len > q_len_reg) begin
-      q_len_reg <= rd_len;
+    end else if (stage_is(S_OPERAND + 2, P_LEN) && q_len > q_len_reg) begin
+      q_len_reg <= q_len;
     end
     if (pass_begin && (pass == P_UPDATE || pass == P_COPY)) begin
       r_len_next_reg <= 7'd1;

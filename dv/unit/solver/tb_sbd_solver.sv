@@ -98,16 +98,16 @@ module tb_sbd_solver;
   int case_num;
   int corr_requests;
 
-  // Loaded correlator results as the length pass reads them, for the exact check
-  localparam int S_OPERAND = 4;
+  // Loaded correlator results as the length pass scales them, for the exact check
+  localparam int S_LOADED = 5;
   localparam logic [2:0] P_LEN = 3'd1;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_refine.u_pass.u_core.valid_reg[S_OPERAND] &&
-        u_dut.u_refine.u_pass.u_core.pass_reg[S_OPERAND] == P_LEN) begin
+    if (rst_n && u_dut.u_refine.u_pass.u_core.valid_reg[S_LOADED] &&
+        u_dut.u_refine.u_pass.u_core.pass_reg[S_LOADED] == P_LEN) begin
       $fwrite(out_fd, "L %0d %0d %0d %028h %028h\n", case_num, corr_requests,
-              u_dut.u_refine.u_pass.u_core.index_reg[S_OPERAND],
-              u_dut.u_refine.u_pass.u_core.loaded_q, u_dut.u_refine.u_pass.u_core.loaded_i);
+              u_dut.u_refine.u_pass.u_core.index_reg[S_LOADED],
+              u_dut.u_refine.u_pass.u_scale.loaded_q, u_dut.u_refine.u_pass.u_scale.loaded_i);
     end
   end
 
