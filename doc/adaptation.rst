@@ -563,9 +563,8 @@ iterations, and those worse by a factor of two in about two of three. Tables
 whose error sits mainly on the peaks spread much more, and a single capture
 can miss them. With the reset margin, the model rolled back none of 240
 iterations after convergence (``python3 dv/tests/loop_verify.py --follow``).
-Note that the model uses the float64 solution of the loaded system, which
-is the solution that the refinement converges to at the reset refined
-loading. It reaches the same ACLR as the bench (about -46 dBc).
+Note that the model uses the loaded first solve instead of the refined one.
+It reaches the same ACLR as the bench (about -46 dBc).
 
 With the refined loading at zero, the refinement converges to the unloaded
 solution instead. In ``verify_refined_tables`` (six single iterations on
