@@ -572,9 +572,9 @@ chain 0) with a refinement of ``A`` alone, every iteration after the second
 drove some coefficient parts into saturation at -2^17, and three of these
 four sets of tables were 31 to 57 times worse than the old ones in the
 model. The verify rolled them back, as it should. At the reset refined
-loading the same case keeps all six iterations, the model error of the new
-tables lies within 1.3 dB of that of the old ones from the second iteration
-on, and the largest coefficient part is 44,868.
+loading the same case keeps all six iterations, the new tables are at most
+1.3 dB worse than the old ones in the model, and the largest coefficient
+part is 44,868.
 
 Sequencer
 ---------
