@@ -47,6 +47,7 @@
 #define SBD_REG_LOW_POWER          0x058u
 #define SBD_REG_ALIGN_RATIO        0x05Cu
 #define SBD_REG_LOADING            0x060u
+#define SBD_REG_REFINED_LOADING    0x078u
 #define SBD_REG_MU                 0x064u
 #define SBD_REG_REFINE             0x068u
 #define SBD_REG_REFINE_THRESHOLD   0x06Cu
@@ -83,6 +84,7 @@
 #define SBD_RST_LOW_POWER          0x00100000u
 #define SBD_RST_ALIGN_RATIO        20u
 #define SBD_RST_LOADING            2u
+#define SBD_RST_REFINED_LOADING    2u
 #define SBD_RST_MU                 0x8000u
 #define SBD_RST_REFINE             12u
 #define SBD_RST_REFINE_THRESHOLD   0x100u

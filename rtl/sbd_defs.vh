@@ -93,6 +93,7 @@
 `define SBD_REG_LOW_POWER       16'h0058
 `define SBD_REG_ALIGN_RATIO     16'h005C
 `define SBD_REG_LOADING         16'h0060
+`define SBD_REG_REFINED_LOADING 16'h0078
 `define SBD_REG_MU              16'h0064
 `define SBD_REG_REFINE          16'h0068
 `define SBD_REG_REFINE_THRESH   16'h006C

@@ -68,6 +68,7 @@ module sbd_engine (
   wire [31:0] low_power;
   wire [7:0] align_ratio;
   wire [7:0] loading;
+  wire [7:0] refine_loading;
   wire [15:0] mu;
   wire [4:0] refine_steps;
   wire [31:0] refine_thresh;
@@ -369,30 +370,31 @@ module sbd_engine (
   wire [`SBD_SOL_DATA_W-1:0] sol_rd_data;
 
   sbd_solver u_solver (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (solve_start),
-      .loading      (loading),
-      .mu           (mu),
-      .refine_steps (refine_steps),
-      .refine_thresh(refine_thresh),
-      .coef         (coef),
-      .coef_pending (coef_pending),
-      .busy         (solver_busy),
-      .done         (solve_done),
-      .pivot_fail   (pivot_fail),
-      .unrefined_err(unrefined_err),
-      .acc_rd_en    (solver_acc_rd_en),
-      .acc_rd_addr  (solver_acc_rd_addr),
-      .acc_rd_data  (acc_rd_data),
-      .corr_start   (solver_corr_start),
-      .corr_op      (solver_corr_op),
-      .corr_done    (corr_done),
-      .vec_addr     (vec_addr),
-      .vec_data     (vec_data),
-      .vec_frac     (vec_frac),
-      .sol_rd_addr  (sol_rd_addr),
-      .sol_rd_data  (sol_rd_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (solve_start),
+      .loading       (loading),
+      .refine_loading(refine_loading),
+      .mu            (mu),
+      .refine_steps  (refine_steps),
+      .refine_thresh (refine_thresh),
+      .coef          (coef),
+      .coef_pending  (coef_pending),
+      .busy          (solver_busy),
+      .done          (solve_done),
+      .pivot_fail    (pivot_fail),
+      .unrefined_err (unrefined_err),
+      .acc_rd_en     (solver_acc_rd_en),
+      .acc_rd_addr   (solver_acc_rd_addr),
+      .acc_rd_data   (acc_rd_data),
+      .corr_start    (solver_corr_start),
+      .corr_op       (solver_corr_op),
+      .corr_done     (corr_done),
+      .vec_addr      (vec_addr),
+      .vec_data      (vec_data),
+      .vec_frac      (vec_frac),
+      .sol_rd_addr   (sol_rd_addr),
+      .sol_rd_data   (sol_rd_data)
   );
 
   // Table generator, writing the shadow bank of the chain in work
@@ -447,6 +449,7 @@ module sbd_engine (
       .low_power     (low_power),
       .align_ratio   (align_ratio),
       .loading       (loading),
+      .refine_loading(refine_loading),
       .mu            (mu),
       .refine_steps  (refine_steps),
       .refine_thresh (refine_thresh),

@@ -4,9 +4,10 @@
 // Registers of the adaptation engine and the chain gain limits, behind the
 // APB slave of sbd_regs. Reads are combinational and taken in the setup
 // phase, and writes and MEM_DATA steps happen at the access edge. MEM_DATA
-// reads of the buffer and accumulator RAMs come from a read issued every
-// idle cycle at the word address of the next cycle, and a read whose RAM
-// cycle fell while the engine was busy is refused.
+// reads of the buffer and accumulator RAMs and of the registered solver
+// solution come from a read issued every idle cycle at the word address of
+// the next cycle, and a read whose RAM cycle fell while the engine was busy
+// is refused.
 module sbd_engine_regs (
     input wire clk,
     input wire rst_n,
@@ -34,6 +35,7 @@ module sbd_engine_regs (
     output wire [31:0] low_power,
     output wire [7:0] align_ratio,
     output wire [7:0] loading,
+    output wire [7:0] refine_loading,
     output wire [15:0] mu,
     output wire [4:0] refine_steps,
     output wire [31:0] refine_thresh,
@@ -111,6 +113,7 @@ module sbd_engine_regs (
   localparam [REG_W-1:0] R_VERIFY_MARGIN = 6'd12;
   localparam [REG_W-1:0] R_COMMIT_LEAD = 6'd13;
   localparam [REG_W-1:0] R_DISCARD = 6'd14;
+  localparam [REG_W-1:0] R_REFINED = 6'd35;
   localparam [REG_W-1:0] R_ALIGN_DELAY = 6'd18;
   localparam [REG_W-1:0] R_GAIN_I = 6'd19;
   localparam [REG_W-1:0] R_GAIN_Q = 6'd20;
@@ -181,6 +184,8 @@ module sbd_engine_regs (
         `SBD_REG_UNREFINED_ERR:  reg_number = R_UNREFINED;
         `SBD_REG_MEM_ADDR:       reg_number = R_MEM_ADDR;
         `SBD_REG_MEM_DATA:       reg_number = R_MEM_DATA;
+
+        `SBD_REG_REFINED_LOADING: reg_number = R_REFINED;
         default: begin
           if (word[OFFSET_W-1:0] == {{(OFFSET_W - 8) {1'b0}}, `SBD_REG_GAIN_LIMIT} &&
               word[ADDR_W-1:OFFSET_W] >= 1 && word[ADDR_W-1:OFFSET_W] <= CH) begin
@@ -219,6 +224,7 @@ module sbd_engine_regs (
   reg [31:0] low_power_reg;
   reg [7:0] align_ratio_reg;
   reg [7:0] loading_reg;
+  reg [7:0] refined_reg;
   reg [15:0] mu_reg;
   reg [4:0] refine_reg;
   reg [31:0] refine_thresh_reg;
@@ -241,6 +247,7 @@ module sbd_engine_regs (
       low_power_reg     <= `SBD_RST_LOW_POWER;
       align_ratio_reg   <= `SBD_RST_ALIGN_RATIO;
       loading_reg       <= `SBD_RST_LOADING;
+      refined_reg       <= `SBD_RST_REFINED_LOADING;
       mu_reg            <= `SBD_RST_MU;
       refine_reg        <= `SBD_RST_REFINE;
       refine_thresh_reg <= `SBD_RST_REFINE_THRESH;
@@ -264,6 +271,7 @@ module sbd_engine_regs (
         R_LOW_POWER:     low_power_reg <= access_wdata;
         R_ALIGN_RATIO:   align_ratio_reg <= access_wdata[7:0];
         R_LOADING:       loading_reg <= access_wdata[7:0];
+        R_REFINED:       refined_reg <= access_wdata[7:0];
         R_MU:            mu_reg <= access_wdata[15:0];
         R_REFINE:        refine_reg <= access_wdata[4:0];
         R_REFINE_THRESH: refine_thresh_reg <= access_wdata;
@@ -276,6 +284,8 @@ module sbd_engine_regs (
       end
     end
   end
+
+  assign refine_loading = refined_reg;
 
   // Gain limits
   wire [CH*LIMIT_W-1:0] limit_all;
@@ -428,7 +438,8 @@ module sbd_engine_regs (
   // Memory ports
   wire coef_item = item_reg < COEF_ITEMS;
   wire [INDEX_W-1:0] item_index = item_reg[INDEX_W-1:0];
-  wire x0_item = item_reg >= COEF_ITEMS;
+  // The solver registers its readback, so it is addressed a cycle ahead
+  wire x0_item = item_next >= COEF_ITEMS;
   wire [`SBD_SOL_ADDR_W-1:0] sol_base = x0_item ? `SBD_SOL_X0_BASE - `SBD_COEFS : 0;
 
   assign cap_rd_en    = !busy && (sel_next == `SBD_MEM_Z || sel_next == `SBD_MEM_Y);
@@ -436,7 +447,7 @@ module sbd_engine_regs (
   assign cap_rd_addr  = item_next[`SBD_CAP_BEAT_W-1:0];
   assign acc_rd_en    = !busy && sel_next == `SBD_MEM_ACC;
   assign acc_rd_addr  = item_next[`SBD_ACC_ADDR_W-1:0];
-  assign sol_rd_addr  = item_reg[`SBD_SOL_ADDR_W-1:0] + sol_base;
+  assign sol_rd_addr  = item_next[`SBD_SOL_ADDR_W-1:0] + sol_base;
   assign coef_chain   = mem_chain_reg;
   assign coef_index   = item_index;
   assign coef_part    = part_reg[0];
@@ -547,6 +558,7 @@ module sbd_engine_regs (
       R_LOW_POWER:     read_value = low_power_reg;
       R_ALIGN_RATIO:   read_value[7:0] = align_ratio_reg;
       R_LOADING:       read_value[7:0] = loading_reg;
+      R_REFINED:       read_value[7:0] = refined_reg;
       R_MU:            read_value[15:0] = mu_reg;
       R_REFINE:        read_value[4:0] = refine_reg;
       R_REFINE_THRESH: read_value = refine_thresh_reg;

@@ -54,6 +54,7 @@ module sbd_solver_pass #(
     input  wire [N*2*VEC_W-1:0] file_mant,
     input  wire [  N*EXP_W-1:0] file_exp,
     input  wire [N*SHIFT_W-1:0] row_shift,
+    input  wire [          7:0] loading,
     output wire                 vec_wr_en,
     output wire [$clog2(N)-1:0] vec_wr_index,
     output wire [  2*VEC_W-1:0] vec_wr_mant,
@@ -61,9 +62,13 @@ module sbd_solver_pass #(
 );
 
   localparam integer RW = 48;
+  localparam integer LOADED_W = FIELD_W + 16;
   localparam integer PROD_W = 2 * MW;
 
   // Storage and control
+  wire [LOADED_W-1:0] term_i;
+  wire [LOADED_W-1:0] term_q;
+  wire [LEN_W-1:0] q_len;
   wire diff;
   wire [RW-1:0] r_old_i;
   wire [RW-1:0] r_old_q;
@@ -131,7 +136,6 @@ module sbd_solver_pass #(
       .rho_base    (rho_base),
       .acc_rd_en   (acc_rd_en),
       .acc_rd_addr (acc_rd_addr),
-      .acc_rd_data (acc_rd_data),
       .x0_index    (x0_index),
       .x0_fixed    (x0_fixed),
       .vec_addr    (vec_addr),
@@ -139,6 +143,10 @@ module sbd_solver_pass #(
       .file_mant   (file_mant),
       .file_exp    (file_exp),
       .row_shift   (row_shift),
+      .loading     (loading),
+      .term_i      (term_i),
+      .term_q      (term_q),
+      .q_len       (q_len),
       .vec_wr_en   (vec_wr_en),
       .vec_wr_index(vec_wr_index),
       .vec_wr_mant (vec_wr_mant),
@@ -193,13 +201,17 @@ module sbd_solver_pass #(
       .RW     (RW),
       .PW     (PW),
       .MW     (MW),
-      .SE_W   (SE_W)
+      .SE_W   (SE_W),
+      .LEN_W  (LEN_W)
   ) u_scale (
       .clk     (clk),
       .init    (init),
       .diff    (diff),
       .rd_i    (acc_rd_data[FIELD_W-1:0]),
       .rd_q    (acc_rd_data[2*FIELD_W-1:FIELD_W]),
+      .term_i  (term_i),
+      .term_q  (term_q),
+      .q_len   (q_len),
       .r_old_i (r_old_i),
       .r_old_q (r_old_q),
       .x_op_i  (x_op_i),

@@ -1,8 +1,9 @@
 // Storage and control of the vector passes. We keep the vectors x, p and r
-// and their exponents, run the stage pipeline of a pass, read the operands
-// and form the shift amounts for the scaling, product and sum units, and
-// write the results back, normalising r or dc into the vector file. The
-// inner product of the pass is accumulated here.
+// and their exponents, run the stage pipeline of a pass, read the operands,
+// add the loading term to each correlator result, form the shift amounts for
+// the scaling, product and sum units, and write the results back, normalising
+// r or dc into the vector file. The inner product of the pass is accumulated
+// here.
 module sbd_solver_pass_core #(
     parameter N       = 24,
     parameter VEC_W   = 28,
@@ -43,7 +44,6 @@ module sbd_solver_pass_core #(
     // Sources
     output wire                        acc_rd_en,
     output wire        [          8:0] acc_rd_addr,
-    input  wire        [2*FIELD_W-1:0] acc_rd_data,
     output wire        [$clog2(N)-1:0] x0_index,
     input  wire        [    2*V_W-1:0] x0_fixed,
     input  wire        [$clog2(N)-1:0] vec_addr,
@@ -51,6 +51,10 @@ module sbd_solver_pass_core #(
     input  wire        [N*2*VEC_W-1:0] file_mant,
     input  wire        [  N*EXP_W-1:0] file_exp,
     input  wire        [N*SHIFT_W-1:0] row_shift,
+    input  wire        [          7:0] loading,
+    output wire        [ FIELD_W+15:0] term_i,
+    output wire        [ FIELD_W+15:0] term_q,
+    input  wire        [    LEN_W-1:0] q_len,
     output reg                         vec_wr_en,
     output reg         [$clog2(N)-1:0] vec_wr_index,
     output reg         [  2*VEC_W-1:0] vec_wr_mant,
@@ -90,6 +94,8 @@ module sbd_solver_pass_core #(
 );
 
   localparam integer INDEX_W = $clog2(N);
+  localparam integer LOADED_W = FIELD_W + 16;
+  localparam integer TERM_W = V_W + 9;
 
   // Stages counted from the issue cycle, x0 arrives at S_OPERAND
   localparam integer S_READ = 3;
@@ -110,6 +116,7 @@ module sbd_solver_pass_core #(
   localparam signed [SE_W-1:0] S_DROP = 12'sd4;
   localparam signed [SE_W-1:0] S_SPLIT = 12'sd4;
   localparam signed [SE_W-1:0] S_DIR_P = 12'sd47;
+  localparam signed [SE_W-1:0] S_LOADED = 12'sd15;
   localparam signed [SE_W-1:0] SE_ZERO = 0;
   localparam [8:0] RESULT_BASE = 9'd384;
   localparam [EXP_W-1:0] EXP_ZERO = {1'b0, {(EXP_W - 1) {1'b1}}};
@@ -243,8 +250,6 @@ module sbd_solver_pass_core #(
   // Operand stage: values and shift amounts of the scaling units
   wire [INDEX_W-1:0] index_op = index_reg[S_OPERAND];
   wire [2:0] pass_op = pass_reg[S_OPERAND];
-  wire signed [FIELD_W-1:0] rd_i = acc_rd_data[FIELD_W-1:0];
-  wire signed [FIELD_W-1:0] rd_q = acc_rd_data[2*FIELD_W-1:FIELD_W];
   wire signed [V_W-1:0] x0_i = x0_fixed[V_W-1:0];
   wire signed [V_W-1:0] x0_q = x0_fixed[2*V_W-1:V_W];
 
@@ -258,19 +263,42 @@ module sbd_solver_pass_core #(
   wire signed [SE_W-1:0] z_sol_wide = {{(SE_W - EXP_W - 1) {z_sol[EXP_W]}}, z_sol};
   assign z_shift = z_min_wide - z_sol_wide - S_SPLIT;
 
-  // Lengths of q and x0
-  wire [LEN_W-1:0] rd_len;
-  wire [LEN_W-1:0] x0_len;
+  // Loading term lambda_r 2^(2h) V of the vector V the correlator used, x0
+  // for the residual and p for the product, negated for the residual. The
+  // scaling unit adds it to the correlator result, which it first gives 15
+  // more fraction bits, so the sum is exact for every shift h.
+  wire [INDEX_W-1:0] index_pick = index_reg[S_READ-1];
+  wire signed [PW-1:0] pick_p_i = p_i_reg[index_pick];
+  wire signed [PW-1:0] pick_p_q = p_q_reg[index_pick];
 
-  sbd_solver_len #(
-      .IN_W (FIELD_W),
-      .LEN_W(LEN_W)
-  ) u_q_len (
-      .clk    (clk),
-      .in_i   (rd_i),
-      .in_q   (rd_q),
-      .out_len(rd_len)
-  );
+  reg signed [V_W-1:0] pick_i_reg;
+  reg signed [V_W-1:0] pick_q_reg;
+  reg [SHIFT_W:0] pick_up_reg;
+  reg pick_negate_reg;
+  reg signed [LOADED_W-1:0] term_i_reg;
+  reg signed [LOADED_W-1:0] term_q_reg;
+
+  wire signed [TERM_W-1:0] product_i = $signed({1'b0, loading}) * pick_i_reg;
+  wire signed [TERM_W-1:0] product_q = $signed({1'b0, loading}) * pick_q_reg;
+  wire signed [LOADED_W-1:0] up_i = {{(LOADED_W - TERM_W) {product_i[TERM_W-1]}}, product_i} <<<
+      pick_up_reg;
+  wire signed [LOADED_W-1:0] up_q = {{(LOADED_W - TERM_W) {product_q[TERM_W-1]}}, product_q} <<<
+      pick_up_reg;
+
+  always @(posedge clk) begin
+    pick_i_reg      <= init ? x_i_reg[index_pick] : {{(V_W - PW) {pick_p_i[PW-1]}}, pick_p_i};
+    pick_q_reg      <= init ? x_q_reg[index_pick] : {{(V_W - PW) {pick_p_q[PW-1]}}, pick_p_q};
+    pick_up_reg     <= {row_shift[index_pick*SHIFT_W+:SHIFT_W], 1'b0};
+    pick_negate_reg <= init;
+    term_i_reg      <= pick_negate_reg ? -up_i : up_i;
+    term_q_reg      <= pick_negate_reg ? -up_q : up_q;
+  end
+
+  assign term_i = term_i_reg;
+  assign term_q = term_q_reg;
+
+  // Length of x0
+  wire [LEN_W-1:0] x0_len;
 
   sbd_solver_len #(
       .IN_W (V_W),
@@ -310,16 +338,16 @@ module sbd_solver_pass_core #(
 
   always @(posedge clk) begin
     inc_x_shift_reg  <= alpha_e + p_exp_reg + frac_exp;
-    inc_r_shift_reg  <= alpha_e + p_exp_reg - q_shift - (r_exp_reg - r_up);
+    inc_r_shift_reg  <= alpha_e + p_exp_reg - S_LOADED - q_shift - (r_exp_reg - r_up);
     dir_exp_reg      <= dir_top - MANT_NEXT;
     term_z_shift_reg <= z_exp_reg - dir_exp_reg + S_GUARD;
     term_p_shift_reg <= beta_e + p_exp_reg - dir_exp_reg + S_GUARD;
   end
 
-  assign inc_x_shift  = inc_x_shift_reg;
-  assign inc_r_shift  = inc_r_shift_reg;
-  assign term_z_shift = term_z_shift_reg;
-  assign term_p_shift = term_p_shift_reg;
+  assign inc_x_shift   = inc_x_shift_reg;
+  assign inc_r_shift   = inc_r_shift_reg;
+  assign term_z_shift  = term_z_shift_reg;
+  assign term_p_shift  = term_p_shift_reg;
 
   // Write-back, x0 goes into x in the copy pass
   assign r_ram_wr      = stage_is(S_WRITE, P_UPDATE);
@@ -417,8 +445,8 @@ module sbd_solver_pass_core #(
   always @(posedge clk) begin
     if (corr_begin) begin
       q_len_reg <= 7'd1;
-    end else if (stage_is(S_OPERAND + 1, P_LEN) && rd_len > q_len_reg) begin
-      q_len_reg <= rd_len;
+    end else if (stage_is(S_OPERAND + 2, P_LEN) && q_len > q_len_reg) begin
+      q_len_reg <= q_len;
     end
     if (pass_begin && (pass == P_UPDATE || pass == P_COPY)) begin
       r_len_next_reg <= 7'd1;
@@ -460,7 +488,7 @@ module sbd_solver_pass_core #(
   // Exponent updates between passes
   always @(posedge clk) begin
     if (r_init) begin
-      r_exp_reg <= -r0_shift - frac_exp;
+      r_exp_reg <= -r0_shift - frac_exp - S_LOADED;
     end
     if (r_commit) begin
       r_len_reg <= r_len_next_reg;
@@ -477,7 +505,7 @@ module sbd_solver_pass_core #(
     end
   end
 
-  assign sigma_base = p_exp_reg + p_exp_reg - q_shift + S_DROP;
+  assign sigma_base = p_exp_reg + p_exp_reg - S_LOADED - q_shift + S_DROP;
   assign rho_base   = r_exp_reg - r_down + z_exp_reg + S_DROP;
   assign dot        = dot_reg;
 

@@ -41,6 +41,7 @@ SPEC = {
     "LOW_POWER": ("RW", 0x00100000, MAX32, None),
     "ALIGN_RATIO": ("RW", 20, 0xFF, None),
     "LOADING": ("RW", 2, 0xFF, None),
+    "REFINED_LOADING": ("RW", 2, 0xFF, None),
     "MU": ("RW", 0x8000, 0xFFFF, None),
     "REFINE": ("RW", 12, 0x1F, 20),
     "REFINE_THRESHOLD": ("RW", 0x100, MAX32, None),
@@ -392,6 +393,7 @@ def register_walk():
                  "GAIN_LIMIT"]
     targets = [a(name) for name in plain]
     targets += [a(name, chain) for chain in range(CHAINS) for name in per_chain]
+    targets.append(a("REFINED_LOADING"))
     for index, addr in enumerate(targets):
         regs.walk(addr, strobe=index)
         regs.write_signature(addr)
