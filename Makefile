@@ -7,7 +7,7 @@ RTL_MACRO_F := rtl/sbd_asap7.f
 MACRO_MODELS = $(wildcard dv/macros/*.v)
 RTL_SOURCES  = $(filter %.v,$(shell cat $(RTL_F)))
 
-.PHONY: all lint elab test synth pnr pnr-unit pnr-sta mutants clean
+.PHONY: all lint elab test synth synth-full pnr pnr-unit pnr-sta mutants clean
 
 all: lint elab test
 
@@ -38,13 +38,63 @@ SYN_BC_LIBS  = $(addprefix $(SYN_LIBS)/asap7sc7p5t_,$(subst {c},FF,$(SYN_CELLS))
 ORFS_ARGS    = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SBD_ROOT=$(CURDIR) \
                SBD_SOURCES="$(addprefix $(CURDIR)/,$(RTL_SOURCES))"
 
+SYN_STA_ENV  = SBD_SDC=$(CURDIR)/syn/constraint.sdc SBD_STAGE=synth \
+               SBD_WC_LIBS="$(SYN_WC_LIBS)" SBD_BC_LIBS="$(SYN_BC_LIBS)"
+
 synth:
 	mkdir -p $(SYN_DIR)
 	$(MAKE) -C $(SYN_DIR) $(ORFS_ARGS) SBD_TOP=$(SYN_TOP) SBD_STAGE=synth synth
-	set -o pipefail; SBD_TOP=$(SYN_TOP) SBD_NETLIST=$(SYN_RESULTS)/1_2_yosys.v \
-	  SBD_SDC=$(CURDIR)/syn/constraint.sdc SBD_STAGE=synth SBD_WC_LIBS="$(SYN_WC_LIBS)" SBD_BC_LIBS="$(SYN_BC_LIBS)" \
+	set -o pipefail; SBD_TOP=$(SYN_TOP) SBD_NETLIST=$(SYN_RESULTS)/1_2_yosys.v $(SYN_STA_ENV) \
 	  sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/sta.txt
 	grep -q "^worst slack max" $(SYN_DIR)/sta.txt
+
+# Whole block, bottom up: the chain and the engine once each with the recipe
+# above, the top with both as black boxes, then the three netlists joined and
+# timed together. Every step is a file, so a unit is synthesized again only
+# when the RTL, the SDC or the flow settings are newer than its netlist.
+SYN_UNITS      = sbd_chain sbd_engine
+SYN_INPUTS     = $(RTL_SOURCES) $(wildcard rtl/*.vh) syn/config.mk syn/constraint.sdc
+SYN_NETLIST    = $(BUILD)/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+SYN_UNIT_OF    = $(notdir $(patsubst %/base/,%,$(dir $(1))))
+SYN_SHELL_DIR  = $(BUILD)/syn/sbd_dpd_shell
+SYN_SHELL      = results/asap7/sbd_dpd/base/1_2_yosys.v
+SYN_FULL_DIR   = $(BUILD)/syn/sbd_dpd_full
+
+synth-full: $(SYN_UNITS:%=$(BUILD)/syn/%/sta.txt) $(SYN_FULL_DIR)/sta.txt
+	python3 syn/synth_summary.py --syn-dir $(BUILD)/syn --full-dir $(SYN_FULL_DIR) --top sbd_dpd \
+	  --units "$(SYN_UNITS)" --macros "$(SYN_MACROS)"
+
+# ORFS tracks the RTL sources and the SDC but neither the include files nor
+# the flow settings, so its first result is removed to make it start again
+$(foreach unit,$(SYN_UNITS),$(call SYN_NETLIST,$(unit))): $(SYN_INPUTS)
+	mkdir -p $(BUILD)/syn/$(call SYN_UNIT_OF,$@)
+	rm -f $(dir $@)1_1_yosys_canonicalize.rtlil
+	$(MAKE) -C $(BUILD)/syn/$(call SYN_UNIT_OF,$@) $(ORFS_ARGS) SBD_TOP=$(call SYN_UNIT_OF,$@) SBD_STAGE=synth synth
+
+$(BUILD)/syn/sbd_chain/sta.txt: $(call SYN_NETLIST,sbd_chain)
+$(BUILD)/syn/sbd_engine/sta.txt: $(call SYN_NETLIST,sbd_engine)
+$(SYN_UNITS:%=$(BUILD)/syn/%/sta.txt): $(BUILD)/syn/%/sta.txt: syn/sta.tcl syn/constraint.sdc
+	set -o pipefail; SBD_TOP=$* SBD_NETLIST=$< $(SYN_STA_ENV) sta -no_init -exit syn/sta.tcl | tee $@.part
+	grep -q "^worst slack max" $@.part
+	mv $@.part $@
+
+$(SYN_SHELL_DIR)/$(SYN_SHELL): $(SYN_INPUTS) syn/blackbox_cost.tcl
+	mkdir -p $(SYN_SHELL_DIR)
+	rm -f $(dir $@)1_1_yosys_canonicalize.rtlil
+	$(MAKE) -C $(SYN_SHELL_DIR) $(ORFS_ARGS) SBD_TOP=sbd_dpd SBD_STAGE=synth \
+	  SYNTH_BLACKBOXES="$(SYN_UNITS)" SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cost.tcl $(SYN_SHELL)
+
+$(SYN_FULL_DIR)/sbd_dpd.v: $(SYN_SHELL_DIR)/$(SYN_SHELL) $(foreach unit,$(SYN_UNITS),$(call SYN_NETLIST,$(unit))) syn/join_netlists.py
+	mkdir -p $(SYN_FULL_DIR)
+	python3 syn/join_netlists.py --top sbd_dpd --output $@ --report $(SYN_FULL_DIR)/join.txt \
+	  --libs "$(SYN_WC_LIBS)" --macros "$(SYN_MACROS)" \
+	  $(SYN_SHELL_DIR)/$(SYN_SHELL) $(foreach unit,$(SYN_UNITS),$(call SYN_NETLIST,$(unit)))
+
+$(SYN_FULL_DIR)/sta.txt: $(SYN_FULL_DIR)/sbd_dpd.v syn/sta_full.tcl syn/constraint.sdc
+	set -o pipefail; SBD_TOP=sbd_dpd SBD_NETLIST=$< $(SYN_STA_ENV) /usr/bin/time -v -o $(SYN_FULL_DIR)/sta_usage.txt \
+	  sta -no_init -exit syn/sta_full.tcl | tee $@.part
+	grep -q "^worst slack max" $@.part
+	mv $@.part $@
 
 # Layout, one unit after the other. A unit is a top module and its parameter
 # overrides, and each stays below about 40,000 cells. A module past that size
