@@ -74,7 +74,8 @@ $(foreach unit,$(SYN_UNITS),$(call SYN_NETLIST,$(unit))): $(SYN_INPUTS)
 $(BUILD)/syn/sbd_chain/sta.txt: $(call SYN_NETLIST,sbd_chain)
 $(BUILD)/syn/sbd_engine/sta.txt: $(call SYN_NETLIST,sbd_engine)
 $(SYN_UNITS:%=$(BUILD)/syn/%/sta.txt): $(BUILD)/syn/%/sta.txt: syn/sta.tcl syn/constraint.sdc
-	set -o pipefail; SBD_TOP=$* SBD_NETLIST=$< $(SYN_STA_ENV) sta -no_init -exit syn/sta.tcl | tee $@.part
+	set -o pipefail; SBD_TOP=$* SBD_NETLIST=$(call SYN_NETLIST,$*) $(SYN_STA_ENV) \
+	  sta -no_init -exit syn/sta.tcl | tee $@.part
 	grep -q "^worst slack max" $@.part
 	mv $@.part $@
 
