@@ -87,9 +87,10 @@ $(SYN_SHELL_DIR)/$(SYN_SHELL): $(SYN_INPUTS) syn/blackbox_cost.tcl
 
 $(SYN_FULL_DIR)/sbd_dpd.v: $(SYN_SHELL_DIR)/$(SYN_SHELL) $(foreach unit,$(SYN_UNITS),$(call SYN_NETLIST,$(unit))) syn/join_netlists.py
 	mkdir -p $(SYN_FULL_DIR)
-	python3 syn/join_netlists.py --top sbd_dpd --output $@ --report $(SYN_FULL_DIR)/join.txt \
+	python3 syn/join_netlists.py --top sbd_dpd --output $@.part --report $(SYN_FULL_DIR)/join.txt \
 	  --libs "$(SYN_WC_LIBS)" --macros "$(SYN_MACROS)" \
 	  $(SYN_SHELL_DIR)/$(SYN_SHELL) $(foreach unit,$(SYN_UNITS),$(call SYN_NETLIST,$(unit)))
+	mv $@.part $@
 
 $(SYN_FULL_DIR)/sta.txt: $(SYN_FULL_DIR)/sbd_dpd.v syn/sta_full.tcl syn/constraint.sdc
 	set -o pipefail; SBD_TOP=sbd_dpd SBD_NETLIST=$< $(SYN_STA_ENV) /usr/bin/time -v -o $(SYN_FULL_DIR)/sta_usage.txt \
