@@ -24,7 +24,7 @@ elab:
 
 include dv/test.mk
 
-# Synthesis of one chain (SYN_TOP=sbd_chain) or of the whole block (SYN_TOP=sbd_dpd)
+# Synthesis of one module (SYN_TOP=sbd_chain, sbd_engine) and its timing at both corners
 SYN_TOP     ?= sbd_chain
 SYN_DIR      = $(BUILD)/syn/$(SYN_TOP)
 SYN_RESULTS  = $(SYN_DIR)/results/asap7/$(SYN_TOP)/base

@@ -14,6 +14,9 @@ INSTANCE = re.compile(r"^(\s+)" + IDENTIFIER + r"(\s+)" + IDENTIFIER + r"\s*\(")
 PARAMETERS = re.compile(r"^(\s+)" + IDENTIFIER + r"\s+#\(\s*$")
 PARAMETERS_END = re.compile(r"^\s+\)\s+" + IDENTIFIER + r"\s*\(")
 ATTRIBUTE = re.compile(r"^\s*\(\*.*\*\)\s*$")
+PORT_DECLARATION = re.compile(r"^\s+(?:input|output|inout)\s+(?:\[[^\]]*\]\s+)?" + IDENTIFIER + r"\s*;")
+CONNECTION = re.compile(r"(?:^|[\s,])\.\s*" + IDENTIFIER + r"\s*\(")
+INSTANCE_END = re.compile(r"^\s*\);")
 KEYWORDS = {"input", "output", "inout", "wire", "reg", "assign", "supply0", "supply1"}
 LIB_CELL = re.compile(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)")
 LIB_AREA = re.compile(r"^\s*area\s*:\s*([0-9.eE+-]+)")
@@ -67,19 +70,25 @@ def modules(path):
 
 
 def scan(path):
-    """Module names of a netlist and the module types it instantiates."""
+    """Module names of a netlist, their ports and the module types it instantiates."""
     names = []
+    ports = {}
     called = set()
     with open(path) as netlist:
         for line in netlist:
             match = MODULE.match(line)
             if match:
                 names.append(plain(match.group(1)))
+                ports[names[-1]] = set()
+                continue
+            match = PORT_DECLARATION.match(line)
+            if match and names:
+                ports[names[-1]].add(plain(match.group(1)))
                 continue
             match = INSTANCE.match(line) or PARAMETERS.match(line)
             if match and match.group(2) not in KEYWORDS:
                 called.add(plain(match.group(2)))
-    return names, called
+    return names, ports, called
 
 
 def digest(lines):
@@ -92,9 +101,9 @@ def with_name(identifier, name):
 
 
 class Joiner:
-    def __init__(self, areas, unit_tops):
+    def __init__(self, areas, unit_ports):
         self.areas = areas
-        self.unit_tops = unit_tops
+        self.unit_ports = unit_ports
         self.cells = {}
         self.children = {}
         self.parameters = collections.defaultdict(set)
@@ -106,7 +115,15 @@ class Joiner:
         result = []
         unit = None
         values = []
+        connected = None
         for line in lines:
+            if connected is not None:
+                connected.update(plain(port) for port in CONNECTION.findall(line))
+                if INSTANCE_END.match(line):
+                    self.check_ports(name, connected_unit, connected)
+                    connected = None
+                result.append(line)
+                continue
             if unit is not None:
                 match = PARAMETERS_END.match(line)
                 if not match:
@@ -117,6 +134,8 @@ class Joiner:
                 self.parameters[unit].add(" ".join(values))
                 result.append(f"{indent}{unit} {match.group(1)} (\n")
                 children[unit] += 1
+                connected = set()
+                connected_unit = unit
                 unit = None
                 continue
             match = MODULE.match(line)
@@ -129,7 +148,7 @@ class Joiner:
             match = PARAMETERS.match(line)
             if match:
                 kind = plain(match.group(2))
-                if kind not in self.unit_tops:
+                if kind not in self.unit_ports:
                     sys.exit(f"module {name}: parameter values on an instance of {kind}")
                 indent = match.group(1)
                 unit = kind
@@ -150,6 +169,12 @@ class Joiner:
                     cells[kind] += 1
                 else:
                     children[kind] += 1
+                if kind in self.unit_ports:
+                    connected = {plain(port) for port in CONNECTION.findall(line[match.end():])}
+                    connected_unit = kind
+                    if line.rstrip().endswith(");"):
+                        self.check_ports(name, kind, connected)
+                        connected = None
             result.append(line)
         if unit is not None:
             sys.exit(f"module {name}: unterminated parameter list on {unit}")
@@ -159,6 +184,11 @@ class Joiner:
         self.cells[new_name] = cells
         self.children[new_name] = children
         return result
+
+    def check_ports(self, name, unit, connected):
+        unknown = connected - self.unit_ports[unit]
+        if unknown:
+            sys.exit(f"module {name}: {unit} has no port {' '.join(sorted(unknown))}")
 
     def totals(self, name, trail=frozenset()):
         if name not in self.cells:
@@ -195,9 +225,10 @@ def main():
     tops = []
     paths = [args.shell] + args.units
     defined = []
+    unit_ports = {}
     log = []
     for index, path in enumerate(paths):
-        names, called = scan(path)
+        names, ports, called = scan(path)
         if len(names) != len(set(names)):
             sys.exit(f"{path}: a module is defined twice")
         if index == 0:
@@ -209,6 +240,7 @@ def main():
             if len(uncalled) != 1:
                 sys.exit(f"{path}: expected one top module, found {' '.join(uncalled) or 'none'}")
             top = uncalled[0]
+            unit_ports[top] = ports[top]
         tops.append(top)
         defined.append(names)
         log.append(f"netlist {top}: {len(names)} modules")
@@ -257,7 +289,7 @@ def main():
 
     # Joined netlist
     areas = liberty_areas(args.libs.split())
-    joiner = Joiner(areas, set(unit_tops))
+    joiner = Joiner(areas, unit_ports)
     with open(args.output, "w") as output:
         for index, path in enumerate(paths):
             for name, lines in modules(path):
