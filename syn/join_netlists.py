@@ -70,25 +70,26 @@ def modules(path):
 
 
 def scan(path):
-    """Module names of a netlist, their ports and the module types it instantiates."""
+    """Module names of a netlist, their ports and the types each instantiates."""
     names = []
     ports = {}
-    called = set()
+    calls = {}
     with open(path) as netlist:
         for line in netlist:
             match = MODULE.match(line)
             if match:
                 names.append(plain(match.group(1)))
                 ports[names[-1]] = set()
+                calls[names[-1]] = set()
                 continue
             match = PORT_DECLARATION.match(line)
             if match and names:
                 ports[names[-1]].add(plain(match.group(1)))
                 continue
             match = INSTANCE.match(line) or PARAMETERS.match(line)
-            if match and match.group(2) not in KEYWORDS:
-                called.add(plain(match.group(2)))
-    return names, ports, called
+            if match and names and match.group(2) not in KEYWORDS:
+                calls[names[-1]].add(plain(match.group(2)))
+    return names, ports, calls
 
 
 def digest(lines):
@@ -225,10 +226,12 @@ def main():
     tops = []
     paths = [args.shell] + args.units
     defined = []
+    calls = []
     unit_ports = {}
     log = []
     for index, path in enumerate(paths):
-        names, ports, called = scan(path)
+        names, ports, module_calls = scan(path)
+        called = set().union(*module_calls.values())
         if len(names) != len(set(names)):
             sys.exit(f"{path}: a module is defined twice")
         if index == 0:
@@ -243,6 +246,7 @@ def main():
             unit_ports[top] = ports[top]
         tops.append(top)
         defined.append(names)
+        calls.append(module_calls)
         log.append(f"netlist {top}: {len(names)} modules")
     unit_tops = tops[1:]
 
@@ -268,22 +272,40 @@ def main():
             for name, lines in modules(path):
                 if name in clashes:
                     digests[(name, index)] = digest(lines)
-        taken = set(owners)
-        for name, where in sorted(clashes.items()):
+        same = set()
+        for name, where in clashes.items():
             if name in tops:
                 sys.exit(f"top module {name} is defined in two netlists")
-            first = where[0]
             for index in where[1:]:
-                if digests[(name, index)] == digests[(name, first)]:
+                if digests[(name, index)] == digests[(name, where[0])]:
+                    same.add((name, index))
+                else:
+                    renames[index][name] = None
+
+        # Equal text is not enough when the module instantiates one that is
+        # renamed, so those are renamed as well, up to the top
+        changed = True
+        while changed:
+            changed = False
+            for name, index in sorted(same):
+                if calls[index][name] & set(renames[index]):
+                    same.discard((name, index))
+                    renames[index][name] = None
+                    changed = True
+
+        taken = set(owners)
+        for name, where in sorted(clashes.items()):
+            for index in where[1:]:
+                if (name, index) in same:
                     skip[index].add(name)
-                    log.append(f"deduplicated: {name} of {tops[index]}, same as in {tops[first]}")
+                    log.append(f"deduplicated: {name} of {tops[index]}, same as in {tops[where[0]]}")
                     continue
                 new_name = f"{name}_{tops[index]}"
                 if new_name in taken:
                     sys.exit(f"cannot rename {name} of {tops[index]}: {new_name} exists")
                 taken.add(new_name)
                 renames[index][name] = new_name
-                log.append(f"renamed: {name} of {tops[index]} to {new_name}, not the same as in {tops[first]}")
+                log.append(f"renamed: {name} of {tops[index]} to {new_name}, as it differs from the one in {tops[where[0]]}")
     else:
         log.append("module name clashes: none")
 
