@@ -80,20 +80,24 @@ list what is missing or below target.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both shipped builds |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
-| `make test` | Model checks, unit testbenches, top-level cases, closed-loop cases and the target measurements |
+| `make test` | Model checks, unit testbenches, top-level cases, closed-loop cases and the target measurements, with the CPU time of each run at the end |
+| `make test COVERAGE=1` | The same runs, each once, in the coverage build, with the verdicts and the coverage report of `make coverage` (what CI runs) |
 | `make coverage` | Line, branch and cover-point coverage of the RTL over the top-level cases, the unit testbenches and the `loop_*` suites of `make test` |
 | `make formal` | SymbiYosys proofs (actuator bank selection, CFR search and allocation, sequencer bound and ownership) |
 | `make mutants` | Runs every row of the mutant table on a copy of the RTL |
 | `make synth SYN_TOP=sbd_chain` | ASAP7 synthesis of one module (here one chain) and timing at both corners |
+| `make synth-full` | Bottom-up ASAP7 synthesis of the whole block: the chain and the engine once each, the top with both as black boxes, the netlists joined (four instances of the one chain netlist) and timed at both corners, with a summary |
 | `make pnr` | Layout of the units listed in the Makefile, one after the other, and a summary of their reports |
 | `make pnr-unit UNIT=regs PNR_STEP=synth`, `make pnr-sta UNIT=regs` | Synthesis of one layout unit, and timing of its netlist at both corners before placement |
 | `make gates` | Gate-level reset check from X in Icarus, with the routed register block and sequencer where their layouts have finished |
 | `make gates-top GATES_TOP_UNIT=regs` | The case chosen for one layout unit in `dv/gates/gates.mk`, run with the unit's routed netlist in place of its RTL |
 | `make gates-layouts` | The same for every unit found in `PNR_DIR`, with a verdict per unit and a count |
 
-CI runs `.ci/run`, which installs the Python packages it needs and calls
-`make lint elab formal mutants coverage test`. The test target prints its
-closing count last. Synthesis, layout and the gate-level checks need the
+CI runs `.ci/run`, which installs the Python packages and `ccache`, then
+calls `make lint`, `make elab`, `make -j formal`, `make mutants` and
+`make test COVERAGE=1`, and prints the time of each. The test target prints
+its closing count last. `JOBS` (test and coverage) defaults to the number of
+cores, and `MUTANT_JOBS` to half of it. Synthesis, layout and the gate-level checks need the
 OpenROAD flow and run outside CI.
 
 ## Measured results
@@ -103,7 +107,7 @@ OpenROAD flow and run outside CI.
 | Transmit datapath against the model | bit-exact | bit-exact, 60 top-level cases | `make test` |
 | PAPR at 0.01 % CCDF after CFR, worst chain | 7.5 dB or less | 7.49 dB | `make test` (`cfr_target_figures`) |
 | CFR-added EVM on the subcarriers, worst carrier | 2.5 % rms or less | 2.56 % (2.55 % over the whole band) | `make test` (`cfr_target_figures`) |
-| Accumulators at the top level against the model | bit-exact | bit-exact, all 16 lane rotations identical | `make test` (`adapt_checks`, `loop_control`) |
+| Accumulators at the top level against the model | bit-exact | bit-exact, all 16 lane rotations identical | `make test` (`adapt_checks`, `loop_control_rotations`) |
 | One iteration for one chain, 12 refinement steps | 250,000 cycles or less | 239,098 cycles | `make test` (`adapt_checks`) |
 | Refined solver error, condition number up to 1e6 | -60 dB or better | -93.1 dB at 1e6, -140.3 dB at 1e4 | `make test` (`unit_solver`) |
 | ACLR at the PA output without DPD | none | -30.4 to -30.8 dBc | `make test` (`loop_baseline`) |
