@@ -44,14 +44,15 @@ Iteration
      - 8 tables x 65 points, clamp, shadow write
      - 2,000
    * - verify before
-     - capture of 776 beats of ``x`` and ``y``, gain and DC, error over 2,048 samples
-     - 11,000
+     - capture of 1,454 beats of ``x`` and ``y``, gain and DC, error and
+       steadiness sums over 4,096 samples at 2 cycles a sample
+     - 14,000
    * - commit
      - swap at beat counter plus ``COMMIT_LEAD``
      - 256
    * - verify after
      - as verify before, on the new tables
-     - 11,000
+     - 14,000
    * - decide
      - keep, or swap back and restore the previous coefficients
      - 300
@@ -75,7 +76,7 @@ the same beats instead (the beat that reaches ``m_dac_data`` in that cycle,
 before the actuator), so ``x`` and ``z`` share a time base.
 
 The buffers hold the last capture, whether it was kept or discarded, until
-the next capture writes them. A verify capture writes words 0 to 775 only,
+the next capture writes them. A verify capture writes words 0 to 1,453 only,
 so the later words still hold the main capture.
 
 Discard rules
@@ -97,8 +98,8 @@ A capture is discarded, and the counter of its first reason incremented, when:
      - more than ``CLIP_MAX`` feedback samples have I or Q at -8192 or 8191
    * - low power
      - the mean ``|z|^2`` is below ``LOW_POWER``, taken as the sum over the
-       capture shifted right by 13 for a main capture and by 11 for a
-       capture shorter than 1,366 beats (the verify capture)
+       capture shifted right by 13 for a main capture and by 12 for a
+       capture shorter than 2,048 beats (the verify capture)
 
 The first reason is the rule that fires at the earliest captured beat, and
 the clipping rule fires at the beat that takes the count above ``CLIP_MAX``.
@@ -332,20 +333,100 @@ Commit, verify and decide
 
 The swap is requested at the beat counter plus ``COMMIT_LEAD`` (at most 256)
 under the capture hold rule of the design description (section Commit and
-capture). The verify captures
-store ``x`` and ``y`` for 776 beats each (enough for the 2,048-sample window
-``n = 8 .. 2055`` at the longest delay), align them with the integer
-delay and fraction of the main capture, fit gain and DC, and form
-``E = sum |ỹ(n) - x(n)|^2`` and ``X = sum |x(n)|^2``. With ``E_old, X_old``
-from the capture before the commit and ``E_new, X_new`` after it, the unit
-rolls back when ``E_new·X_old > E_old·X_new·(1 + VERIFY_MARGIN / 2^16)``.
-It then swaps back at a new point and restores the previous coefficients. A
-verify capture that is still discarded after its last try rolls back too,
-and so does a verify capture whose gain fails the check of the gain and DC
-fit, as it does when the feedback holds only the receiver DC. Bypass that
-stays set through every try of a verify capture therefore ends in a rollback. Whenever an iteration ends
-without keeping the tables it generated, the shadow bank is marked not
-loaded (interface specification, section Actuator tables).
+capture). Each verify capture stores ``x`` and ``y`` for 1,454 beats, which
+holds the 4,096-sample window ``n = 8 .. 4103`` at the longest delay (the
+last tap reads ``y(4103 + 255 + 2)``, sample 4,360). The capture is aligned
+with the integer delay and fraction of the main capture, and gain and DC are
+fitted over the same window as for a main capture. The error pass then reads
+one pair ``(x(n), ỹ(n))`` every 2 cycles and forms
+
+- ``E = sum |ỹ(n) - x(n)|^2`` and ``X = sum |x(n)|^2`` over the window, and
+- for each of the 16 segments ``k = 0 .. 15`` of 256 samples
+  (``n = 8 + 256k .. 263 + 256k``), ``g_k = sum conj(x(n))·(ỹ(n) - x(n))``
+  and ``X_k = sum |x(n)|^2``.
+
+``x`` has 16-bit parts and ``ỹ`` 18-bit parts, both in ``z`` counts, and every
+sum is an exact integer (``E`` and ``X`` below 2^49, the parts of ``g_k``
+below 2^42 and ``X_k`` at most 2^39).
+
+Steadiness
+~~~~~~~~~~
+
+The rollback test compares two captures and assumes that the feedback gain
+is the same in every sample of each. A gain step or a dropout of the
+observation path inside a capture breaks that. The fit then finds a gain
+between the two levels, and the error of the capture grows by the step
+rather than by the tables. A step in the capture before the commit makes
+``E_old`` large, so worse tables pass, and a step after the commit rolls good
+tables back.
+
+After the fit over the whole window, ``g_k/X_k`` is close to the gain of
+segment ``k`` relative to the fitted gain, minus one. On steady feedback it
+stays near zero, because the residual distortion of a converged loop is
+nearly uncorrelated with ``x`` over 256 samples. A step of -1 dB in the middle
+of the window gives about +6 % before the step and -6 % after it, and a
+dropout of 20 beats inside one segment gives about -23 % there.
+
+Segment ``k`` is unsteady when
+
+``2^32·(Re(g_k)^2 + Im(g_k)^2) > (STEADY_RHO·X_k)^2``,
+
+which is ``|g_k| > rho·X_k`` with ``rho = STEADY_RHO / 2^16``, evaluated
+exactly. A capture with at least one unsteady segment is unsteady.
+``STEADY_RHO`` = 0 turns the check off. The value is taken once, at the start
+of the error pass of each try. An unsteady capture is never compared:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unsteady capture
+     - Outcome
+   * - verify before, a further try is left
+     - The try is discarded like a capture that breaks a discard rule. It
+       counts in ``DISCARD_OBS``, and the next try follows after the
+       hold-off in ``RETRY[31:16]``.
+   * - verify before, last try
+     - As for a verify capture still discarded after its last try: the chain
+       is skipped, the tables in use stay, the pending coefficients are
+       dropped, the shadow bank is marked not loaded, and the iteration ends
+       with ``SKIPPED``, ``ROLLBACK`` and ``ITER_DONE``.
+   * - verify after, any try
+     - The capture counts in ``DISCARD_OBS`` and is not retried. The iteration
+       rolls back at once, as it does after a failed compare, and ends with
+       ``ROLLBACK`` and ``ITER_DONE``. The chain is not skipped.
+
+The threshold must pass steady captures of every set of tables that the
+loop runs on, and the spread of ``g_k/X_k`` is largest on the identity tables
+at the start of adaptation, where the PA compression in a segment depends
+on the peaks it holds. In the model of the bench, the largest ``|g_k|/X_k``
+of a steady capture stays below 0.005 once the loop has converged, but
+reaches 0.040 on identity tables. A threshold set from the converged spread
+alone would discard every verify capture of the first iteration, so the
+chain would never adapt. The reset value of ``STEADY_RHO`` is 1.25 times
+the largest value on identity tables, rounded up to a multiple of 2^-10,
+which is 0.05 (3,277). A step of -1 dB in the middle of the window still
+exceeds it by about 15 %. Software that starts from converged tables can
+lower the threshold to about 0.01, which catches a step of -1 dB that
+leaves 21 or more samples of the window at the other gain.
+
+The tries of a verify step are shared by all reasons, so a try discarded
+for TDD and one found unsteady each use one. A verify-after try that
+follows a discarded one is checked like the first. The interface
+specification gives the register fields and the event timing.
+
+Decide
+~~~~~~
+
+With ``E_old, X_old`` from the kept capture before the commit and
+``E_new, X_new`` from the one after it, the unit rolls back when
+``E_new·X_old > E_old·X_new·(1 + VERIFY_MARGIN / 2^16)``. It then swaps back
+at a new point and restores the previous coefficients. A verify capture
+that is still discarded after its last try rolls back too, and so does a
+verify capture whose gain fails the check of the gain and DC fit, as it does
+when the feedback holds only the receiver DC. Bypass that stays set through
+every try of a verify capture therefore ends in a rollback. Whenever an
+iteration ends without keeping the tables it generated, the shadow bank is
+marked not loaded (interface specification, section Actuator tables).
 
 Verify margin
 ~~~~~~~~~~~~~

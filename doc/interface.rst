@@ -428,11 +428,16 @@ description.
      - RW
      - 64
      - ``[8:0]`` beats between a commit request and its point, at most 256
+   * - 0x07C
+     - ``STEADY_RHO``
+     - RW
+     - 3277
+     - ``[15:0]`` steadiness threshold ``rho`` of the verify captures, Q0.16 (reset 0.05, set from the spread of steady captures), zero turns the check off
    * - 0x080 to 0x08C
      - ``DISCARD_TDD``, ``DISCARD_OBS``, ``DISCARD_CLIP``, ``DISCARD_LOWPWR``
      - RC
      - 0
-     - Discarded captures by first reason, saturating
+     - Discarded captures by first reason, saturating. ``DISCARD_OBS`` also counts unsteady verify captures
    * - 0x090
      - ``ALIGN_DELAY``
      - RO
@@ -614,6 +619,38 @@ verify capture that is still discarded after its last try also marks the
 chain skipped, as a main capture would. It raises ``SKIPPED`` and sets the
 bit of the chain in ``SEQ_STATUS[19:16]``.
 
+A verify capture can also be discarded after its error pass, because the
+feedback was not steady (adaptation description, section Steadiness). The
+segment rule uses ``STEADY_RHO`` and the outcomes are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unsteady try
+     - Tables and coefficients
+     - Counters and status bits
+     - ``ITER_CYCLES``
+   * - Verify before, not the last try
+     - unchanged, the next try follows after the hold-off
+     - ``DISCARD_OBS`` + 1
+     - not yet
+   * - Verify before, last try
+     - unchanged, pending coefficients dropped, shadow bank not loaded
+     - ``DISCARD_OBS`` + 1, ``SKIPPED`` with the chain bit in
+       ``SEQ_STATUS[19:16]``, ``ROLLBACK``, ``ITER_DONE``
+     - updated
+   * - Verify after, any try
+     - rolled back at once, without a further try and without the compare
+     - ``DISCARD_OBS`` + 1, ``ROLLBACK``, ``ITER_DONE``
+     - updated
+
+The step field reads verify before (7) or verify after (9) through the
+error pass, the hold-off and the next try, and decide (10) once the
+iteration rolls back. An unsteady try counts in ``DISCARD_OBS`` and in no
+other counter, because the capture rules passed. A stop that takes effect
+in the cycle of an unsteady last try before the commit raises ``ROLLBACK``
+and ``SKIPPED`` without ``ITER_DONE``, as for any other discarded last try.
+
 A stop ends the iteration with the outcome below, which depends on where it
 takes effect. A stop in the wait before a capture try, in the hold-off
 between tries or in the wait before generate takes effect at once
@@ -677,7 +714,10 @@ except where the table names a single cycle in which the value is taken.
        continuous iteration that finds single mode
    * - ``SEQ_CTRL`` lane rotation
      - at the start of correlate, which the refinement in solve reuses, and
-       at the start of the correlator pass of each verify step
+       at the start of the correlator pass of each verify try
+   * - ``STEADY_RHO``
+     - at the start of the correlator pass of each verify try, and held for
+       that pass
    * - ``SETTLE``
      - in the first cycle of select, and in the cycle after the first one in
        which ``ACT_STATUS[1]`` of the chain reads clear after the swap of
@@ -797,6 +837,10 @@ cycle.
    * - Discarded capture try, with ``SKIPPED`` after the last try
      - the first cycle after the try, in the hold-off or in the step that
        follows
+   * - Unsteady verify try, with ``SKIPPED`` after the last try before the
+       commit
+     - the first cycle after the error pass of the try, in the hold-off or
+       in decide
 
 Access rules and timing
 -----------------------

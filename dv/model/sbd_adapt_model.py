@@ -16,6 +16,9 @@ POINTS = 65
 
 WINDOW = slice(8, 7688)
 FIT_WINDOW = slice(8, 4104)
+VERIFY_WINDOW = FIT_WINDOW
+VERIFY_BEATS = 1454
+SEGMENT = 256
 XCORR_SAMPLES = 2048
 LAG_MIN = -1
 LAG_MAX = 257
@@ -326,8 +329,36 @@ def verify_error(ytilde, x):
             int((xI * xI + xQ * xQ).sum()))
 
 
-# VERIFY_MARGIN after reset, Q0.16
+def steadiness_sums(ytilde, x):
+    """g_k = sum conj(x) (ytilde - x) and X_k = sum |x|^2 of every 256-sample segment."""
+    yI, yQ = parts(ytilde)
+    xI, xQ = parts(x)
+    eI, eQ = yI - xI, yQ - xQ
+    segments = len(xI) // SEGMENT
+    g, X = [], []
+    for k in range(segments):
+        part = slice(k * SEGMENT, (k + 1) * SEGMENT)
+        g.append((int((xI[part] * eI[part] + xQ[part] * eQ[part]).sum()),
+                  int((xI[part] * eQ[part] - xQ[part] * eI[part]).sum())))
+        X.append(int((xI[part] * xI[part] + xQ[part] * xQ[part]).sum()))
+    return g, X
+
+
+def unsteady(g, X, rho):
+    """True when some segment has |g_k| > (rho / 2^16) X_k; rho zero turns the check off."""
+    if rho == 0:
+        return False
+    return any((re * re + im * im) << 32 > (rho * x) ** 2 for (re, im), x in zip(g, X))
+
+
+def steadiness_ratio(g, X):
+    """Largest |g_k| / X_k of a capture, the rho at which it would just pass."""
+    return max(math.hypot(re, im) / x for (re, im), x in zip(g, X))
+
+
+# VERIFY_MARGIN and STEADY_RHO after reset, Q0.16
 RST_VERIFY_MARGIN = 55552
+RST_STEADY_RHO = 3277
 
 
 def rollback(E_old, X_old, E_new, X_new, margin=RST_VERIFY_MARGIN):

@@ -17,8 +17,8 @@ sm = loop.sm
 
 SAMPLES = 3 * loop.PERIOD
 MAIN_BEATS = lc.CAPTURE_BEATS
-VERIFY_BEATS = lc.VERIFY_BEATS
-VERIFY_WINDOW = slice(8, 2056)
+VERIFY_BEATS = am.VERIFY_BEATS
+VERIFY_WINDOW = am.VERIFY_WINDOW
 MU = 0x8000
 
 # Capture of the feedback relative to the actuator output: the receiver delay
@@ -92,13 +92,20 @@ class LoopModel:
         dc = am.solve_reference(A, b, loading)
         return am.pending_coefs(coef, dc, mu), (d_int, h)
 
-    def verify(self, start, alignment):
-        """Verify sums E and X of a capture at beat start, with the main capture's delay."""
+    def verify(self, start, alignment, steadiness=False):
+        """Verify sums E and X of a capture at beat start, with the main capture's delay.
+
+        With steadiness, the largest |g_k| / X_k of the capture comes third.
+        """
         x, y = self.capture(start, VERIFY_BEATS, verify=True)
         d_int, h = alignment
         y1 = am.farrow(y, d_int, h)
         ytilde = reader_from_fit(x, y1, VERIFY_WINDOW)
-        return am.verify_error(ytilde[VERIFY_WINDOW], x[VERIFY_WINDOW])
+        E, X = am.verify_error(ytilde[VERIFY_WINDOW], x[VERIFY_WINDOW])
+        if not steadiness:
+            return E, X
+        g, Xk = am.steadiness_sums(ytilde[VERIFY_WINDOW], x[VERIFY_WINDOW])
+        return E, X, am.steadiness_ratio(g, Xk)
 
     def output_aclr(self):
         result = sa.aclr(self.pa)
@@ -130,6 +137,7 @@ CONVERGE_ITERATIONS = 3
 TABLE_SETS = 4
 SPREAD_CAPTURES = 10000
 SPREAD_SEED = 11
+IDENTITY_CAPTURES = 1000
 # Chains and index shifts as in loop_adapt
 SPREAD_CHAINS = ((0, 0), (1, 0), (2, 0), (3, 1))
 
@@ -199,6 +207,11 @@ def verify_level(model, rng, alignment):
     return E / X
 
 
+def verify_level_steadiness(model, rng, alignment):
+    E, X, ratio = model.verify(int(rng.integers(loop.PERIOD)), alignment, steadiness=True)
+    return E / X, ratio
+
+
 def spread(captures=SPREAD_CAPTURES, seed=SPREAD_SEED):
     """Normalised verify errors of many captures, per chain and set of converged tables.
 
@@ -207,17 +220,25 @@ def spread(captures=SPREAD_CAPTURES, seed=SPREAD_SEED):
     """
     rng = np.random.default_rng(seed)
     results = {}
+    ratios = {}
+    identity = {}
     for chain, shift in SPREAD_CHAINS:
         print(f"  chain {chain}, shift {shift}")
         model = LoopModel(chain, shift=shift, seed=seed + chain)
+        alignment = model.align(*model.capture(int(rng.integers(loop.PERIOD)), MAIN_BEATS))
+        identity[chain] = np.array([verify_level_steadiness(model, rng, alignment)[1]
+                                    for _ in range(IDENTITY_CAPTURES)])
         coef, alignment = converge(model, CONVERGE_ITERATIONS, rng)
         results[chain] = []
+        ratios[chain] = []
         for _ in range(TABLE_SETS):
             coef, alignment = model.iterate(coef, int(rng.integers(loop.PERIOD)))
             model.use(*model.tables(coef)[:2])
-            results[chain].append(np.array([verify_level(model, rng, alignment)
-                                            for _ in range(captures // TABLE_SETS)]))
-    return results
+            pairs = np.array([verify_level_steadiness(model, rng, alignment)
+                              for _ in range(captures // TABLE_SETS)])
+            results[chain].append(pairs[:, 0])
+            ratios[chain].append(pairs[:, 1])
+    return results, ratios, identity
 
 
 def ratio_statistics(ratio):
@@ -557,7 +578,7 @@ def run_case(binary, name):
 
 
 def report_spread(captures):
-    results = spread(captures)
+    results, steady, identity = spread(captures)
     logs = {}
     for chain, sets in results.items():
         ratios = [levels[1::2] / levels[0::2] for levels in sets]
@@ -578,6 +599,34 @@ def report_spread(captures):
         print(f"  chain {chain}: {100 * np.mean(log > limit):.2f} % of the pairs beyond the "
               f"reset margin")
     print(f"  all chains: {100 * np.mean(np.concatenate(list(logs.values())) > limit):.2f} %")
+    report_steadiness(steady, identity)
+
+
+def report_steadiness(steady, identity):
+    """Largest |g_k| / X_k of steady captures, the threshold rule and the false discards."""
+    pooled = np.concatenate([np.concatenate(sets) for sets in steady.values()])
+    start = np.concatenate(list(identity.values()))
+    rho = rho_rule(start)
+    reset = am.RST_STEADY_RHO / 2 ** 16
+    for chain, ratio in identity.items():
+        print(f"  chain {chain}, identity tables: largest |g_k|/X_k median {np.median(ratio):.5f}, "
+              f"99 % {np.quantile(ratio, 0.99):.5f}, max {ratio.max():.5f}, false discards at "
+              f"the reset rho {100 * np.mean(ratio > reset):.3f} % ({len(ratio)} captures)")
+    for chain, sets in steady.items():
+        ratio = np.concatenate(sets)
+        print(f"  chain {chain}: largest |g_k|/X_k median {np.median(ratio):.5f}, "
+              f"99 % {np.quantile(ratio, 0.99):.5f}, 99.9 % {np.quantile(ratio, 0.999):.5f}, "
+              f"max {ratio.max():.5f}, false discards at the reset rho "
+              f"{100 * np.mean(ratio > reset):.3f} % ({len(ratio)} captures)")
+    print(f"  all chains converged: 99.9 % {np.quantile(pooled, 0.999):.5f}, max {pooled.max():.5f}, "
+          f"false discards {100 * np.mean(pooled > reset):.3f} %; identity tables: max "
+          f"{start.max():.5f}, false discards {100 * np.mean(start > reset):.3f} %")
+    print(f"  rho by the rule {rho} ({rho / 2 ** 16:.5f}), reset value {am.RST_STEADY_RHO}")
+
+
+def rho_rule(ratio):
+    """1.25 times the largest |g_k| / X_k of identity tables, rounded up to 2^-10, in Q0.16."""
+    return min(math.ceil(1.25 * float(ratio.max()) * 1024) * 64, 0xFFFF)
 
 
 def margin_rule(sigma):
