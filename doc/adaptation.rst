@@ -404,8 +404,8 @@ reaches 0.040 on identity tables. A threshold set from the converged spread
 alone would discard every verify capture of the first iteration, so the
 chain would never adapt. The reset value of ``STEADY_RHO`` is 1.25 times
 the largest value on identity tables, rounded up to a multiple of 2^-10,
-which is 0.05 (3,277). A step of -1 dB in the middle of the window still
-exceeds it by about 15 %. Software that starts from converged tables can
+which is 51/1024 = 0.0498 (3,264). A step of -1 dB in the middle of the
+window still exceeds it by about 15 %. Software that starts from converged tables can
 lower the threshold to about 0.01, which catches a step of -1 dB that
 leaves 21 or more samples of the window at the other gain.
 

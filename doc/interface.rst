@@ -421,8 +421,8 @@ description.
    * - 0x070
      - ``VERIFY_MARGIN``
      - RW
-     - 55552
-     - ``[15:0]`` verify margin, Q0.16 (reset 0.848, set from the spread of the verify error)
+     - 37888
+     - ``[15:0]`` verify margin, Q0.16 (reset 0.578, set from the spread of the verify error)
    * - 0x074
      - ``COMMIT_LEAD``
      - RW
@@ -431,8 +431,8 @@ description.
    * - 0x07C
      - ``STEADY_RHO``
      - RW
-     - 3277
-     - ``[15:0]`` steadiness threshold ``rho`` of the verify captures, Q0.16 (reset 0.05, set from the spread of steady captures), zero turns the check off
+     - 3264
+     - ``[15:0]`` steadiness threshold ``rho`` of the verify captures, Q0.16 (reset 0.0498, set from the spread of steady captures), zero turns the check off
    * - 0x080 to 0x08C
      - ``DISCARD_TDD``, ``DISCARD_OBS``, ``DISCARD_CLIP``, ``DISCARD_LOWPWR``
      - RC

@@ -52,6 +52,7 @@
 #define SBD_REG_REFINE_THRESHOLD   0x06Cu
 #define SBD_REG_VERIFY_MARGIN      0x070u
 #define SBD_REG_COMMIT_LEAD        0x074u
+#define SBD_REG_STEADY_RHO         0x07Cu
 #define SBD_REG_DISCARD_TDD        0x080u
 #define SBD_REG_DISCARD_OBS        0x084u
 #define SBD_REG_DISCARD_CLIP       0x088u
@@ -86,8 +87,9 @@
 #define SBD_RST_MU                 0x8000u
 #define SBD_RST_REFINE             12u
 #define SBD_RST_REFINE_THRESHOLD   0x100u
-#define SBD_RST_VERIFY_MARGIN      55552u
+#define SBD_RST_VERIFY_MARGIN      37888u
 #define SBD_RST_COMMIT_LEAD        64u
+#define SBD_RST_STEADY_RHO         3264u
 
 /* IRQ_STATUS and IRQ_ENABLE, one bit per chain in each group */
 #define SBD_IRQ_ACT_SAT_SHIFT      0u

@@ -42,6 +42,7 @@ rtl/sbd_corr_basis.v
 rtl/sbd_corr_lane.v
 rtl/sbd_corr_schedule.v
 rtl/sbd_corr_sums.v
+rtl/sbd_corr_steady.v
 rtl/sbd_corr_tree.v
 rtl/sbd_corr_operands.v
 rtl/sbd_corr_rotate.v

@@ -127,10 +127,10 @@ module sbd_align_ctrl #(
   // |G|^2 of 1/8 in Q2.16
   localparam [2*VALUE_W-1:0] GAIN_FLOOR = {{(2 * VALUE_W - 27) {1'b0}}, 1'b1, 26'd0};
 
-  // Fit windows n = 8 .. 4103 (main) and 8 .. 2055 (verify)
+  // Fit window n = 8 .. 4103 of main and verify captures
   localparam signed [INDEX_W-1:0] FIT_FIRST = 8;
   localparam [COUNT_W-1:0] FIT_SAMPLES = 4096;
-  localparam [COUNT_W-1:0] VERIFY_SAMPLES = 2048;
+  localparam [COUNT_W-1:0] VERIFY_SAMPLES = 4096;
   localparam [COUNT_W-1:0] FARROW_EXTRA = 3;
   localparam [2:0] TAP_LAST = 3'd6;
 

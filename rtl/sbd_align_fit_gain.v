@@ -32,9 +32,9 @@ module sbd_align_fit_gain #(
     output wire               gain_sat
 );
 
-  // Fit windows of 4096 (main) and 2048 (verify) samples
+  // Fit windows of 4096 samples, main and verify
   localparam integer FIT_LOG2 = 12;
-  localparam integer VERIFY_LOG2 = 11;
+  localparam integer VERIFY_LOG2 = 12;
 
   localparam integer P8_W = 41;
   localparam integer C8_W = 43;

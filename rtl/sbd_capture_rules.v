@@ -53,13 +53,13 @@ module sbd_capture_rules (
   localparam integer BEAT_POW_W = POW_W + 2;
   localparam integer POWER_W = 45;
   localparam integer POWER_SHIFT = 13;
-  localparam integer SHORT_POWER_SHIFT = 11;
-  localparam [11:0] SHORT_CAPTURE_BEATS = 12'd1366;
+  localparam integer SHORT_POWER_SHIFT = 12;
+  localparam [11:0] SHORT_CAPTURE_BEATS = 12'd2048;
 
   genvar lane;
 
-  // A verify capture holds about a quarter of the samples of a main capture,
-  // so its power sum is scaled by 2^-11 instead of 2^-13 to give the mean
+  // A verify capture holds about half the samples of a main capture, so its
+  // power sum is scaled by 2^-12 instead of 2^-13 to give the mean
   reg short_reg;
 
   always @(posedge clk) begin
@@ -189,7 +189,7 @@ module sbd_capture_rules (
 
   wire [POWER_W-POWER_SHIFT-1:0] power_mean = power_reg[POWER_W-1:POWER_SHIFT];
   wire [POWER_W-SHORT_POWER_SHIFT-1:0] short_power_mean = power_reg[POWER_W-1:SHORT_POWER_SHIFT];
-  wire power_low = short_reg ? (short_power_mean < {2'b00, low_power}) : (power_mean < low_power);
+  wire power_low = short_reg ? (short_power_mean < {1'b0, low_power}) : (power_mean < low_power);
 
   // Beat power and the first reason among TDD, observation and clipping
   reg beat_valid_reg;

@@ -17,6 +17,7 @@ module sbd_corr_control #(
     input  wire [       $clog2(LANES)-1:0] lane_rot,
     input  wire                            s_pair_valid,
     input  wire                            s_pair_last,
+    input  wire                            steady_busy,
     output wire                            pair_ready,
     output wire                            pair_take,
     output wire                            op_start,
@@ -84,7 +85,7 @@ module sbd_corr_control #(
   localparam integer GAP_W = ENTRY_W;
   localparam integer GRAM_GAP_INT = SLOTS - 1;
   localparam [GAP_W-1:0] GRAM_GAP = GRAM_GAP_INT[GAP_W-1:0];
-  localparam [GAP_W-1:0] VERIFY_GAP = 3;
+  localparam [GAP_W-1:0] VERIFY_GAP = 1;
 
   // Issue to lane sum: issue register, lane (5), tree
   localparam integer SUM_LAT = 6 + LEVELS;
@@ -302,8 +303,11 @@ module sbd_corr_control #(
           end
         end
         PH_DRAIN: begin
-          count_reg <= count_reg + 1'b1;
-          if (count_reg == DRAIN_CYCLES) begin
+          if (count_reg != DRAIN_CYCLES) begin
+            count_reg <= count_reg + 1'b1;
+          end
+          // A VERIFY pass ends once the test of its last segment has finished
+          if (count_reg == DRAIN_CYCLES && !steady_busy) begin
             phase_reg <= PH_IDLE;
             busy_reg  <= 1'b0;
             done_reg  <= 1'b1;

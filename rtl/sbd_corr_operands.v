@@ -97,10 +97,10 @@ module sbd_corr_operands #(
     end
   endfunction
 
-  function automatic [PART_W-1:0] z_minus_twice;
+  function automatic [PART_W-1:0] z_negated;
     input [Z_PART_W-1:0] value;
     begin
-      z_minus_twice = -(z_part(value) << 1);
+      z_negated = -z_part(value);
     end
   endfunction
 
@@ -177,7 +177,9 @@ module sbd_corr_operands #(
     end
   end
 
-  // VERIFY pair
+  // VERIFY pair. The first issue of a sample sums |ỹ - x|^2 in the real part
+  // and |x|^2, as conj(x)·jx, in the imaginary part. The second sums
+  // conj(x)·(ỹ - x) for the steadiness check.
   reg [CPLX_W-1:0] ver_y_reg;
   reg [Z_W-1:0] ver_x_reg;
 
@@ -187,6 +189,12 @@ module sbd_corr_operands #(
       ver_x_reg <= pair_z;
     end
   end
+
+  wire [Z_PART_W-1:0] ver_x_i = ver_x_reg[Z_PART_W-1:0];
+  wire [Z_PART_W-1:0] ver_x_q = ver_x_reg[Z_W-1:Z_PART_W];
+  wire [CPLX_W-1:0] ver_x_operand = {z_part(ver_x_q), z_part(ver_x_i)};
+  wire [CPLX_W-1:0] ver_x_negated = {z_negated(ver_x_q), z_negated(ver_x_i)};
+  wire [CPLX_W-1:0] ver_x_turned = {z_part(ver_x_i), z_negated(ver_x_q)};
 
   // Vector of the product modes
   reg [2*VEC_W-1:0] vec_file[0:COLUMNS-1];
@@ -328,24 +336,34 @@ module sbd_corr_operands #(
         iss_entry[lane*ENTRY_W+:ENTRY_W] = b_entry;
         iss_b[lane*CPLX_W+:CPLX_W] = {{PART_W{1'b0}}, frac_scale_reg};
         iss_sum[lane] = 1'b1;
-      end else if (ver_first || ver_second) begin
+      end else if (ver_first) begin
         if (lane == 0) begin
           iss_a[lane*CPLX_W+:CPLX_W] = ver_y_reg;
           iss_b[lane*CPLX_W+:CPLX_W] = ver_y_reg;
-          iss_sum[lane] = ver_first;
         end else if (lane == 1) begin
           iss_a[lane*CPLX_W+:CPLX_W] = ver_y_reg;
-          iss_b[lane*CPLX_W+:CPLX_W] = {
-            z_minus_twice(ver_x_reg[Z_W-1:Z_PART_W]), z_minus_twice(ver_x_reg[Z_PART_W-1:0])
-          };
-          iss_sum[lane] = ver_first;
+          iss_b[lane*CPLX_W+:CPLX_W] = ver_x_negated;
         end else if (lane == 2) begin
-          iss_a[lane*CPLX_W+:CPLX_W] = {
-            z_part(ver_x_reg[Z_W-1:Z_PART_W]), z_part(ver_x_reg[Z_PART_W-1:0])
-          };
-          iss_b[lane*CPLX_W+:CPLX_W] = iss_a[lane*CPLX_W+:CPLX_W];
-          iss_sum[lane] = 1'b1;
+          iss_a[lane*CPLX_W+:CPLX_W] = ver_x_negated;
+          iss_b[lane*CPLX_W+:CPLX_W] = ver_y_reg;
+        end else if (lane == 3) begin
+          iss_a[lane*CPLX_W+:CPLX_W] = ver_x_operand;
+          iss_b[lane*CPLX_W+:CPLX_W] = ver_x_operand;
+        end else if (lane == 4) begin
+          iss_a[lane*CPLX_W+:CPLX_W] = ver_x_operand;
+          iss_b[lane*CPLX_W+:CPLX_W] = ver_x_turned;
         end
+        iss_sum[lane]  = lane < 5;
+        iss_conj[lane] = 1'b1;
+      end else if (ver_second) begin
+        if (lane == 0) begin
+          iss_a[lane*CPLX_W+:CPLX_W] = ver_x_operand;
+          iss_b[lane*CPLX_W+:CPLX_W] = ver_y_reg;
+        end else if (lane == 1) begin
+          iss_a[lane*CPLX_W+:CPLX_W] = ver_x_operand;
+          iss_b[lane*CPLX_W+:CPLX_W] = ver_x_negated;
+        end
+        iss_sum[lane]  = lane < 2;
         iss_conj[lane] = 1'b1;
       end
     end

@@ -1,7 +1,8 @@
 `include "sbd_defs.vh"
 
-// Accumulator readback of the correlator. GRAM entries, E and X sit at 0 .. 325
-// and the product results from 384. We look up the lane and entry of a GRAM
+// Accumulator readback of the correlator. GRAM entries, E and X sit at 0 .. 325,
+// the steadiness verdict of a VERIFY pass at 326 and the product results
+// from 384. We look up the lane and entry of a GRAM
 // address in the schedule ROM, undo the lane rotation of the last GRAM, and
 // hold the source of the read for the data cycle after it.
 module sbd_corr_readback #(
@@ -29,6 +30,7 @@ module sbd_corr_readback #(
     input  wire [        LANES*2*ACC_W-1:0] lane_rd_data,
     input  wire [                ACC_W-1:0] ver_e,
     input  wire [                ACC_W-1:0] ver_x,
+    input  wire                             unsteady,
     output wire                             result_rd_en,
     input  wire [              2*RES_W-1:0] result_rd_data
 );
@@ -42,15 +44,18 @@ module sbd_corr_readback #(
   localparam [1:0] SRC_VERIFY = 2'd3;
   localparam [ADDR_W-1:0] ADDR_EE = 9'd324;
   localparam [ADDR_W-1:0] ADDR_EZ = 9'd325;
+  localparam [ADDR_W-1:0] ADDR_STEADY = 9'd326;
   localparam [1:0] RESULT_PAGE = 2'b11;
   localparam [ADDR_W-3:0] RESULT_COUNT = COLUMNS[ADDR_W-3:0];
 
   reg [1:0] rd_src_reg;
   reg [LANE_W-1:0] rd_lane_reg;
   reg rd_x_reg;
+  reg rd_steady_reg;
 
   wire rd_take = rd_en && !busy;
-  wire rd_verify = verify_held && (rd_addr == ADDR_EE || rd_addr == ADDR_EZ);
+  wire rd_verify = verify_held &&
+      (rd_addr == ADDR_EE || rd_addr == ADDR_EZ || rd_addr == ADDR_STEADY);
   wire rd_result = rd_addr[ADDR_W-1:ADDR_W-2] == RESULT_PAGE && rd_addr[ADDR_W-3:0] < RESULT_COUNT;
   wire [LANE_W-1:0] rd_lane = loc_word[LANE_W+ENTRY_W-1:ENTRY_W] + gram_rot;
 
@@ -76,13 +81,15 @@ module sbd_corr_readback #(
     end
     if (rd_take) begin
       rd_lane_reg <= rd_lane;
-      rd_x_reg    <= rd_addr == ADDR_EZ;
+      rd_x_reg      <= rd_addr == ADDR_EZ;
+      rd_steady_reg <= rd_addr == ADDR_STEADY;
     end
   end
 
   // Read data, entries sign-extended to the result width
   wire [2*ACC_W-1:0] rd_entry_data = lane_rd_data[rd_lane_reg*2*ACC_W+:2*ACC_W];
-  wire [  ACC_W-1:0] rd_verify_data = rd_x_reg ? ver_x : ver_e;
+  wire [  ACC_W-1:0] rd_verify_data = rd_steady_reg ? {{(ACC_W - 1) {1'b0}}, unsteady} :
+      rd_x_reg ? ver_x : ver_e;
   reg  [2*RES_W-1:0] rd_value;
 
   always @(*) begin

@@ -1,5 +1,5 @@
-// Consumers of the lane sum: the error of a GRAM sample, the VERIFY sums and
-// the row sums of the product modes. A row is summed in six 17-bit limb
+// Consumers of the lane sum: the error of a GRAM sample, the VERIFY sums E
+// and X and the row sums of the product modes. A row is summed in six 17-bit limb
 // columns, which are carried into the 96-bit result one column a cycle once
 // the row is complete.
 module sbd_corr_sums #(
@@ -19,7 +19,6 @@ module sbd_corr_sums #(
     input  wire                       tag_err0,
     input  wire                       tag_err1,
     input  wire                       tag_ver_e,
-    input  wire                       tag_ver_x,
     input  wire                       tag_row,
     input  wire                       tag_neg,
     input  wire                       tag_first,
@@ -94,10 +93,11 @@ module sbd_corr_sums #(
     end
   end
 
-  // VERIFY sums
+  // VERIFY sums, E in the real part of the first issue of a sample and X in its imaginary part
   reg signed  [ACC_W-1:0] ver_e_reg;
   reg signed  [ACC_W-1:0] ver_x_sum_reg;
-  wire signed [ACC_W-1:0] ver_term = {{(ACC_W - SUM_W) {sum_re[SUM_W-1]}}, sum_re};
+  wire signed [ACC_W-1:0] ver_e_term = {{(ACC_W - SUM_W) {sum_re[SUM_W-1]}}, sum_re};
+  wire signed [ACC_W-1:0] ver_x_term = {{(ACC_W - SUM_W) {sum_im[SUM_W-1]}}, sum_im};
 
   always @(posedge clk) begin
     if (clear) begin
@@ -105,10 +105,8 @@ module sbd_corr_sums #(
       ver_x_sum_reg <= {ACC_W{1'b0}};
     end else begin
       if (tag_ver_e) begin
-        ver_e_reg <= ver_e_reg + ver_term;
-      end
-      if (tag_ver_x) begin
-        ver_x_sum_reg <= ver_x_sum_reg + ver_term;
+        ver_e_reg     <= ver_e_reg + ver_e_term;
+        ver_x_sum_reg <= ver_x_sum_reg + ver_x_term;
       end
     end
   end

@@ -5,7 +5,8 @@
 // the lane sum of 24 of them gives e(n), the others go to exact accumulators.
 // The product modes multiply the held Gram matrix by a vector in limbs and
 // sum each row in six 17-bit columns, which are carried into 96 bits at the
-// end of the row. VERIFY only needs three lanes and the lane sum.
+// end of the row. VERIFY issues two products a sample to five lanes and
+// sums them, for E and X and for the steadiness sums of each segment.
 module sbd_correlator #(
     parameter LANES = 16
 ) (
@@ -16,6 +17,7 @@ module sbd_correlator #(
     input  wire [   `SBD_TABLES*4-1:0] taps,
     input  wire [`SBD_TABLES*3*36-1:0] coef,
     input  wire [                 3:0] lane_rot,
+    input  wire [                15:0] steady_rho,
     input  wire                        s_pair_valid,
     output wire                        s_pair_ready,
     input  wire [                31:0] s_pair_z,
@@ -100,6 +102,7 @@ module sbd_correlator #(
   wire [CLASS_W-1:0] tag_class;
   wire result_wr;
   wire [COL_W-1:0] result_row;
+  wire steady_busy;
 
   // Sample start, observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -118,6 +121,7 @@ module sbd_correlator #(
       .lane_rot    (lane_rot),
       .s_pair_valid(s_pair_valid),
       .s_pair_last (s_pair_last),
+      .steady_busy (steady_busy),
       .pair_ready  (pair_ready),
       .pair_take   (pair_take),
       .op_start    (start_op),
@@ -302,7 +306,7 @@ module sbd_correlator #(
   localparam integer TAG_ERR0 = 0;
   localparam integer TAG_ERR1 = 1;
   localparam integer TAG_VER_E = 2;
-  localparam integer TAG_VER_X = 3;
+  localparam integer TAG_VER_G = 3;
   localparam integer TAG_ROW = 4;
   localparam integer TAG_NEG = 5;
   localparam integer TAG_FIRST = 6;
@@ -316,7 +320,7 @@ module sbd_correlator #(
   assign tag_in[TAG_ERR0] = tag_err0;
   assign tag_in[TAG_ERR1] = tag_err1;
   assign tag_in[TAG_VER_E] = ver_first;
-  assign tag_in[TAG_VER_X] = ver_second;
+  assign tag_in[TAG_VER_G] = ver_second;
   assign tag_in[TAG_ROW] = rows_issue;
   assign tag_in[TAG_NEG] = tag_neg;
   assign tag_in[TAG_FIRST] = tag_first;
@@ -391,7 +395,6 @@ module sbd_correlator #(
       .tag_err0  (tag_out[TAG_ERR0]),
       .tag_err1  (tag_out[TAG_ERR1]),
       .tag_ver_e (tag_out[TAG_VER_E]),
-      .tag_ver_x (tag_out[TAG_VER_X]),
       .tag_row   (tag_out[TAG_ROW]),
       .tag_neg   (tag_out[TAG_NEG]),
       .tag_first (tag_out[TAG_FIRST]),
@@ -409,6 +412,24 @@ module sbd_correlator #(
       .rd_en     (result_rd_en),
       .rd_addr   (acc_rd_addr[COL_W-1:0]),
       .rd_data   (result_rd_data)
+  );
+
+  // Steadiness of the segments of a VERIFY pass
+  wire unsteady;
+
+  sbd_corr_steady #(
+      .SUM_W(SUM_W)
+  ) u_steady (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (start_op),
+      .rho      (steady_rho),
+      .sum_re   (sum_re),
+      .sum_im   (sum_im),
+      .tag_power(tag_out[TAG_VER_E]),
+      .tag_gain (tag_out[TAG_VER_G]),
+      .busy     (steady_busy),
+      .unsteady (unsteady)
   );
 
   // Readback
@@ -437,6 +458,7 @@ module sbd_correlator #(
       .lane_rd_data  (lane_rd_data),
       .ver_e         (ver_e),
       .ver_x         (ver_x),
+      .unsteady      (unsteady),
       .result_rd_en  (result_rd_en),
       .result_rd_data(result_rd_data)
   );

@@ -98,6 +98,7 @@
 `define SBD_REG_REFINE_THRESH   16'h006C
 `define SBD_REG_VERIFY_MARGIN   16'h0070
 `define SBD_REG_COMMIT_LEAD     16'h0074
+`define SBD_REG_STEADY_RHO      16'h007C
 `define SBD_REG_DISCARD_TDD     16'h0080
 `define SBD_REG_DISCARD_OBS     16'h0084
 `define SBD_REG_DISCARD_CLIP    16'h0088
@@ -145,20 +146,25 @@
 // Adaptation engine: captures, reader windows and accumulators
 `define SBD_CAP_BEAT_W      12
 `define SBD_CAP_BEATS       2731
-`define SBD_VERIFY_BEATS    776
+`define SBD_VERIFY_BEATS    1454
 `define SBD_RD_INDEX_W      13
 `define SBD_GRAM_FIRST      5
 `define SBD_GRAM_COUNT      7683
 `define SBD_VERIFY_FIRST    8
-`define SBD_VERIFY_COUNT    2048
+`define SBD_VERIFY_COUNT    4096
 `define SBD_PAIR_Z_W        32
 `define SBD_PAIR_Y_W        36
 `define SBD_ACC_ADDR_W      9
 `define SBD_ACC_DATA_W      192
 `define SBD_ACC_E           324
 `define SBD_ACC_X           325
+`define SBD_ACC_STEADY      326
 `define SBD_ACC_PART_W      96
 `define SBD_VERIFY_SUM_W    50
+`define SBD_SEGMENT_LOG2    8
+`define SBD_STEADY_G_W      44
+`define SBD_STEADY_X_W      40
+`define SBD_STEADY_RHO_W    16
 `define SBD_SOL_ADDR_W      6
 `define SBD_SOL_DATA_W      64
 `define SBD_SOL_X0_BASE     32

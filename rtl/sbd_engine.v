@@ -73,6 +73,7 @@ module sbd_engine (
   wire [31:0] refine_thresh;
   wire [15:0] verify_margin;
   wire [8:0] commit_lead;
+  wire [`SBD_STEADY_RHO_W-1:0] steady_rho;
   wire [CH*LIMIT_W-1:0] gain_limit;
 
   wire [`SBD_SEQ_STEP_W-1:0] step;
@@ -347,6 +348,7 @@ module sbd_engine (
       .taps        (taps),
       .coef        (coef),
       .lane_rot    (lane_rot),
+      .steady_rho  (steady_rho),
       .s_pair_valid(pair_valid),
       .s_pair_ready(pair_ready),
       .s_pair_z    (pair_z),
@@ -452,6 +454,7 @@ module sbd_engine (
       .refine_thresh (refine_thresh),
       .verify_margin (verify_margin),
       .commit_lead   (commit_lead),
+      .steady_rho    (steady_rho),
       .gain_limit    (gain_limit),
       .step          (step),
       .status_chain  (chain),

@@ -39,6 +39,7 @@ module sbd_engine_regs (
     output wire [31:0] refine_thresh,
     output wire [15:0] verify_margin,
     output wire [8:0] commit_lead,
+    output wire [`SBD_STEADY_RHO_W-1:0] steady_rho,
     output wire [`SBD_CHAINS*`SBD_GAIN_LIMIT_W-1:0] gain_limit,
     input wire [`SBD_SEQ_STEP_W-1:0] step,
     input wire [`SBD_CHAIN_SEL_W-1:0] status_chain,
@@ -125,6 +126,7 @@ module sbd_engine_regs (
   localparam [REG_W-1:0] R_MEM_ADDR = 6'd32;
   localparam [REG_W-1:0] R_MEM_DATA = 6'd33;
   localparam [REG_W-1:0] R_GAIN_LIMIT = 6'd34;
+  localparam [REG_W-1:0] R_STEADY_RHO = 6'd36;
   localparam [REG_W-1:0] R_NONE = 6'd63;
 
   localparam [`SBD_SEQ_MODE_W-1:0] MODE_BAD = 2'd3;
@@ -161,6 +163,7 @@ module sbd_engine_regs (
         `SBD_REG_REFINE_THRESH:  reg_number = R_REFINE_THRESH;
         `SBD_REG_VERIFY_MARGIN:  reg_number = R_VERIFY_MARGIN;
         `SBD_REG_COMMIT_LEAD:    reg_number = R_COMMIT_LEAD;
+        `SBD_REG_STEADY_RHO:     reg_number = R_STEADY_RHO;
         `SBD_REG_DISCARD_TDD:    reg_number = R_DISCARD;
         `SBD_REG_DISCARD_OBS:    reg_number = R_DISCARD + 6'd1;
         `SBD_REG_DISCARD_CLIP:   reg_number = R_DISCARD + 6'd2;
@@ -224,6 +227,7 @@ module sbd_engine_regs (
   reg [31:0] refine_thresh_reg;
   reg [15:0] margin_reg;
   reg [8:0] lead_reg;
+  reg [`SBD_STEADY_RHO_W-1:0] rho_reg;
   reg [15:0] unrefined_reg;
 
   localparam [DATA_W-1:0] RST_RETRY = `SBD_RST_RETRY;
@@ -246,6 +250,7 @@ module sbd_engine_regs (
       refine_thresh_reg <= `SBD_RST_REFINE_THRESH;
       margin_reg        <= `SBD_RST_VERIFY_MARGIN;
       lead_reg          <= `SBD_RST_COMMIT_LEAD;
+      rho_reg           <= `SBD_RST_STEADY_RHO;
       unrefined_reg     <= 16'd0;
     end else begin
       case (write_reg)
@@ -269,6 +274,7 @@ module sbd_engine_regs (
         R_REFINE_THRESH: refine_thresh_reg <= access_wdata;
         R_VERIFY_MARGIN: margin_reg <= access_wdata[15:0];
         R_COMMIT_LEAD:   lead_reg <= access_wdata[8:0];
+        R_STEADY_RHO:    rho_reg <= access_wdata[`SBD_STEADY_RHO_W-1:0];
         default:         ;
       endcase
       if (solve_done && !pivot_fail) begin
@@ -552,6 +558,7 @@ module sbd_engine_regs (
       R_REFINE_THRESH: read_value = refine_thresh_reg;
       R_VERIFY_MARGIN: read_value[15:0] = margin_reg;
       R_COMMIT_LEAD:   read_value[8:0] = lead_reg;
+      R_STEADY_RHO:    read_value[`SBD_STEADY_RHO_W-1:0] = rho_reg;
       R_DISCARD, R_DISCARD + 6'd1, R_DISCARD + 6'd2, R_DISCARD + 6'd3: begin
         read_value = discard_all[(setup_reg-R_DISCARD)*CNT_W+:CNT_W];
       end
@@ -605,6 +612,7 @@ module sbd_engine_regs (
   assign refine_thresh = refine_thresh_reg;
   assign verify_margin = margin_reg;
   assign commit_lead   = lead_reg;
+  assign steady_rho    = rho_reg;
   assign gain_limit    = limit_all;
   assign coef_wr_en    = write_reg == R_MEM_DATA;
 

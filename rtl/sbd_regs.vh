@@ -111,7 +111,8 @@
 `define SBD_RST_REFINE             5'd12
 `define SBD_REFINE_MAX             5'd20
 `define SBD_RST_REFINE_THRESH      32'h0000_0100
-`define SBD_RST_VERIFY_MARGIN      16'd55552
+`define SBD_RST_VERIFY_MARGIN      16'd37888
+`define SBD_RST_STEADY_RHO         16'd3264
 `define SBD_RST_COMMIT_LEAD        9'd64
 `define SBD_COMMIT_LEAD_MAX        9'd256
 

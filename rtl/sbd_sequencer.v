@@ -9,7 +9,9 @@
 // also ends the waits that a software commit or the hold-off can stretch.
 // Once the swap has been requested every way out of the iteration passes the
 // rollback states. An iteration that leaves its own uncommitted or rejected
-// tables in the shadow bank marks that bank not loaded on its way out.
+// tables in the shadow bank marks that bank not loaded on its way out. A
+// verify try whose feedback was not steady is discarded after its error
+// pass, and after the commit it rolls the iteration back.
 module sbd_sequencer (
     input wire clk,
     input wire rst_n,
@@ -95,6 +97,8 @@ module sbd_sequencer (
   localparam [`SBD_RD_INDEX_W-1:0] VERIFY_COUNT = `SBD_VERIFY_COUNT;
   localparam [`SBD_ACC_ADDR_W-1:0] ACC_E = `SBD_ACC_E;
   localparam [`SBD_ACC_ADDR_W-1:0] ACC_X = `SBD_ACC_X;
+  localparam [`SBD_ACC_ADDR_W-1:0] ACC_STEADY = `SBD_ACC_STEADY;
+  localparam [1:0] REASON_OBS = 2'd1;
 
   // Capture phases
   localparam [1:0] PHASE_MAIN = 2'd0;
@@ -130,6 +134,7 @@ module sbd_sequencer (
   localparam [STATE_W-1:0] ST_INIT_SWAP = 5'd25;
   localparam [STATE_W-1:0] ST_INIT_SWAP_WAIT = 5'd26;
   localparam [STATE_W-1:0] ST_INIT_END = 5'd27;
+  localparam [STATE_W-1:0] ST_VERIFY_STEADY = 5'd28;
 
   function automatic [STEP_W-1:0] step_of;
     input [STATE_W-1:0] state;
@@ -145,7 +150,8 @@ module sbd_sequencer (
         ST_CORRELATE: step_of = `SBD_STEP_CORRELATE;
         ST_SOLVE: step_of = `SBD_STEP_SOLVE;
         ST_GEN_WAIT, ST_GEN: step_of = `SBD_STEP_GENERATE;
-        ST_VERIFY_READ, ST_VERIFY_E, ST_VERIFY_X, ST_VERIFY_SUMS: step_of = verify_step;
+        ST_VERIFY_READ, ST_VERIFY_E, ST_VERIFY_X, ST_VERIFY_STEADY, ST_VERIFY_SUMS:
+        step_of = verify_step;
         ST_COMMIT_WAIT, ST_SWAP, ST_SWAP_WAIT, ST_SWAP_SETTLE: step_of = `SBD_STEP_COMMIT;
         ST_DECIDE, ST_ROLL_WAIT, ST_ROLL_SWAP, ST_ROLL_SWAP_WAIT: step_of = `SBD_STEP_DECIDE;
         ST_INIT_WAIT, ST_INIT_GEN, ST_INIT_SWAP, ST_INIT_SWAP_WAIT, ST_INIT_END:
@@ -209,6 +215,11 @@ module sbd_sequencer (
   // A capture that fails for good, or an alignment failure, ends the
   // iteration before the commit and rolls it back after it.
   wire [STATE_W-1:0] give_up_state = phase_reg == PHASE_MAIN ? ST_FINISH : ST_DECIDE;
+
+  // Steadiness verdict of a verify try, read in the cycle after its request
+  wire unsteady_seen = state_reg == ST_VERIFY_SUMS && acc_rd_data[0];
+  wire steady_gave_up = unsteady_seen && phase_reg == PHASE_BEFORE && last_try;
+  wire steady_rolled = unsteady_seen && (phase_reg == PHASE_AFTER || last_try);
 
   // Next chain after an iteration: the mode and mask of this cycle apply
   reg finish_idle;
@@ -305,9 +316,18 @@ module sbd_sequencer (
           state_next = ST_VERIFY_E;
         end
       end
-      ST_VERIFY_E:    state_next = ST_VERIFY_X;
-      ST_VERIFY_X:    state_next = ST_VERIFY_SUMS;
-      ST_VERIFY_SUMS: state_next = phase_reg == PHASE_BEFORE ? ST_COMMIT_WAIT : ST_DECIDE;
+      ST_VERIFY_E:      state_next = ST_VERIFY_X;
+      ST_VERIFY_X:      state_next = ST_VERIFY_STEADY;
+      ST_VERIFY_STEADY: state_next = ST_VERIFY_SUMS;
+      ST_VERIFY_SUMS: begin
+        if (steady_rolled) begin
+          state_next = ST_DECIDE;
+        end else if (unsteady_seen) begin
+          state_next = ST_CAP_HOLDOFF;
+        end else begin
+          state_next = phase_reg == PHASE_BEFORE ? ST_COMMIT_WAIT : ST_DECIDE;
+        end
+      end
       ST_COMMIT_WAIT: begin
         if (!chain_commit_busy) begin
           state_next = ST_SWAP;
@@ -395,6 +415,8 @@ module sbd_sequencer (
   // Events of the step being left
   wire cap_discarded = state_reg == ST_CAP_RUN && cap_done && cap_discard;
   wire cap_gave_up = cap_discarded && last_try;
+  wire try_discarded = cap_discarded || unsteady_seen;
+  wire gave_up = cap_gave_up || steady_gave_up;
   wire align_failed = state_reg == ST_ALIGN && align_done && align_fail;
   wire pivot_failed = state_reg == ST_SOLVE && solve_done && solve_pivot_fail;
   wire finishing = state_reg == ST_FINISH;
@@ -465,12 +487,12 @@ module sbd_sequencer (
         tries_left_reg <= tries;
       end else if (state_next == ST_CAP_QUIET && state_reg == ST_SELECT) begin
         tries_left_reg <= tries;
-      end else if (cap_discarded) begin
+      end else if (try_discarded) begin
         tries_left_reg <= tries_left_reg - 1'b1;
       end
 
       // Outcome of the iteration
-      if ((cap_gave_up || align_failed) && verify_phase) begin
+      if (((cap_gave_up || align_failed) && verify_phase) || steady_rolled) begin
         rolled_reg <= 1'b1;
       end
       if (state_reg == ST_GEN) begin
@@ -501,7 +523,7 @@ module sbd_sequencer (
       .clk             (clk),
       .rst_n           (rst_n),
       .read_e          (state_reg == ST_VERIFY_X),
-      .read_x          (state_reg == ST_VERIFY_SUMS),
+      .read_x          (state_reg == ST_VERIFY_STEADY),
       .before_swap     (phase_reg == PHASE_BEFORE),
       .acc_rd_data     (acc_rd_data),
       .compare_start   (state_reg == ST_DECIDE && entered_reg && !rolled_reg),
@@ -512,7 +534,7 @@ module sbd_sequencer (
       .iteration_end   (finishing && completed_reg),
       .iter_cycles     (iter_cycles),
       .chain           (chain_reg),
-      .gave_up         (cap_gave_up),
+      .gave_up         (gave_up),
       .round_end       (finishing && round_end),
       .skipped         (skipped),
       .beat_count      (beat_count),
@@ -534,8 +556,10 @@ module sbd_sequencer (
   assign rd_count     = verify_phase ? VERIFY_COUNT : GRAM_COUNT;
   assign corr_start   = rd_start;
   assign corr_op      = verify_phase ? `SBD_CORR_VERIFY : `SBD_CORR_GRAM;
-  assign acc_rd_en    = state_reg == ST_VERIFY_E || state_reg == ST_VERIFY_X;
-  assign acc_rd_addr  = state_reg == ST_VERIFY_E ? ACC_E : ACC_X;
+  assign acc_rd_en    = state_reg == ST_VERIFY_E || state_reg == ST_VERIFY_X ||
+      state_reg == ST_VERIFY_STEADY;
+  assign acc_rd_addr  = state_reg == ST_VERIFY_E ? ACC_E :
+      state_reg == ST_VERIFY_X ? ACC_X : ACC_STEADY;
   assign solve_start  = state_reg == ST_SOLVE && entered_reg;
   assign gen_start    = (state_reg == ST_GEN || state_reg == ST_INIT_GEN) && entered_reg;
   assign gen_current  = step_of(state_reg, phase_reg) == `SBD_STEP_INIT;
@@ -567,10 +591,10 @@ module sbd_sequencer (
   assign obs_sel          = obs_sel_reg;
   assign iter_done_event  = finishing && completed_reg;
   assign rollback_event   = finishing && rolled_reg;
-  assign skipped_event    = cap_gave_up;
+  assign skipped_event    = gave_up;
   assign pivot_fail_event = pivot_failed;
   assign align_fail_event = align_failed && !verify_phase;
-  assign discard_event    = cap_discarded;
-  assign discard_reason   = cap_reason;
+  assign discard_event    = try_discarded;
+  assign discard_reason   = unsteady_seen ? REASON_OBS : cap_reason;
 
 endmodule

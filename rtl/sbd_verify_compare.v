@@ -53,7 +53,7 @@ module sbd_verify_compare (
   reg  [    ACC_W-1:0] acc_reg;
   reg  [2*DIGIT_W-1:0] term_reg;
 
-  // X is at most 2^42 (2,048 samples of at most 2^31), so X 2^16 fits four digits
+  // X is at most 2^43 (4,096 samples of at most 2^31), so X 2^16 fits four digits
   wire [OPERAND_W-1:0] factor = {{(OPERAND_W - DIGIT_W - 1) {1'b0}}, 1'b1, margin};
   wire [OPERAND_W-1:0] e_old_wide = {{(OPERAND_W - SUM_W) {1'b0}}, e_old};
   wire [OPERAND_W-1:0] e_new_wide = {{(OPERAND_W - SUM_W) {1'b0}}, e_new};

@@ -109,7 +109,10 @@ module sbd_sequencer_cover (
     input logic       clk,
     input logic       rst_n,
     input logic [3:0] step,
-    input logic       rollback_event
+    input logic       rollback_event,
+    input logic       unsteady_seen,
+    input logic [1:0] phase,
+    input logic       last_try
 );
 
   c_step_idle : cover property (@(posedge clk) disable iff (!rst_n) step == 4'd0);
@@ -125,6 +128,12 @@ module sbd_sequencer_cover (
   c_step_decide : cover property (@(posedge clk) disable iff (!rst_n) step == 4'd10);
   c_step_init : cover property (@(posedge clk) disable iff (!rst_n) step == 4'd11);
   c_rollback : cover property (@(posedge clk) disable iff (!rst_n) rollback_event);
+  c_unsteady_retry : cover property (@(posedge clk) disable iff (!rst_n)
+      unsteady_seen && phase == 2'd1 && !last_try);
+  c_unsteady_gave_up : cover property (@(posedge clk) disable iff (!rst_n)
+      unsteady_seen && phase == 2'd1 && last_try);
+  c_unsteady_after : cover property (@(posedge clk) disable iff (!rst_n)
+      unsteady_seen && phase == 2'd2);
 
 endmodule
 
@@ -162,5 +171,8 @@ bind sbd_sequencer sbd_sequencer_cover u_sequencer_cover (
     .clk(clk),
     .rst_n(rst_n),
     .step(step),
-    .rollback_event(rollback_event)
+    .rollback_event(rollback_event),
+    .unsteady_seen(unsteady_seen),
+    .phase(phase_reg),
+    .last_try(last_try)
 );

@@ -151,7 +151,12 @@ module sbd_sequencer_step_checker (
     input logic                            solve_done,
     input logic                            gen_done,
     input logic                            compare_done,
-    input logic                            rolled
+    input logic                            rolled,
+    input logic                            unsteady,
+    input logic                            last_try,
+    input logic                            discard_event,
+    input logic [                     1:0] discard_reason,
+    input logic                            skipped_event
 );
 
   localparam int QUIET = `SBD_ACT_LAT + 5;
@@ -184,6 +189,11 @@ module sbd_sequencer_step_checker (
   localparam logic [4:0] ST_INIT_SWAP = 5'd25;
   localparam logic [4:0] ST_INIT_SWAP_WAIT = 5'd26;
   localparam logic [4:0] ST_INIT_END = 5'd27;
+  localparam logic [4:0] ST_VERIFY_STEADY = 5'd28;
+
+  localparam logic [1:0] PHASE_BEFORE = 2'd1;
+  localparam logic [1:0] PHASE_AFTER = 2'd2;
+  localparam logic [1:0] REASON_OBS = 2'd1;
 
   logic [4:0] state_before;
   logic [1:0] phase_before;
@@ -222,7 +232,8 @@ module sbd_sequencer_step_checker (
       state == ST_INIT_WAIT || (state == ST_ROLL_WAIT && committed)) && !commit_busy[chain] ||
       (state == ST_SWAP_WAIT || state == ST_ROLL_SWAP_WAIT || state == ST_INIT_SWAP_WAIT) &&
       !act_pending[chain];
-  assign single = state == ST_VERIFY_E || state == ST_VERIFY_X || state == ST_VERIFY_SUMS ||
+  assign single = state == ST_VERIFY_E || state == ST_VERIFY_X || state == ST_VERIFY_STEADY ||
+      state == ST_VERIFY_SUMS ||
       state == ST_SWAP || state == ST_ROLL_SWAP || state == ST_FINISH || state == ST_INIT_SWAP ||
       state == ST_INIT_END || (state == ST_ROLL_WAIT && !committed);
 
@@ -264,9 +275,43 @@ module sbd_sequencer_step_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(committed && (state == ST_SELECT ||
       (state >= ST_CAP_QUIET && state <= ST_ALIGN && phase != 2'd2) ||
       (state >= ST_CORRELATE && state <= ST_GEN) ||
-      (state >= ST_VERIFY_READ && state <= ST_VERIFY_SUMS && phase == 2'd1) ||
+      ((state >= ST_VERIFY_READ && state <= ST_VERIFY_SUMS || state == ST_VERIFY_STEADY) &&
+          phase == PHASE_BEFORE) ||
       state == ST_COMMIT_WAIT || state == ST_SWAP)))
   else $error("committed flag set before the swap");
+
+  // An unsteady verify try is counted as an observation discard. Before the
+  // commit it is retried while tries are left and gives up after the last,
+  // and after the commit it rolls back at once.
+  logic verdict;
+
+  assign verdict = state == ST_VERIFY_SUMS && unsteady;
+
+  a_unsteady_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict |-> discard_event && discard_reason == REASON_OBS)
+  else $error("unsteady verify try not counted as an observation discard");
+
+  a_unsteady_retry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict && phase == PHASE_BEFORE && !last_try && !stop |=> state == ST_CAP_HOLDOFF)
+  else $error("unsteady verify try before the commit not retried");
+
+  a_unsteady_gave_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict && phase == PHASE_BEFORE && last_try |-> skipped_event ##1 rolled)
+  else $error("last unsteady verify try before the commit not given up");
+
+  a_unsteady_after :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict && phase == PHASE_AFTER |-> !skipped_event ##1 rolled &&
+      (state == ST_DECIDE || state == ST_ROLL_WAIT))
+  else $error("unsteady verify try after the commit did not roll back at once");
+
+  a_steady_compared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_VERIFY_SUMS && !unsteady |-> !discard_event)
+  else $error("steady verify try counted as a discard");
 
 endmodule
 
@@ -288,6 +333,11 @@ bind sbd_sequencer sbd_sequencer_step_checker u_step_checker (
     .corr_done   (corr_done),
     .solve_done  (solve_done),
     .gen_done    (gen_done),
-    .compare_done(compare_done),
-    .rolled      (rolled_reg)
+    .compare_done  (compare_done),
+    .rolled        (rolled_reg),
+    .unsteady      (acc_rd_data[0]),
+    .last_try      (last_try),
+    .discard_event (discard_event),
+    .discard_reason(discard_reason),
+    .skipped_event (skipped_event)
 );

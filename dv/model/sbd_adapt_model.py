@@ -357,8 +357,8 @@ def steadiness_ratio(g, X):
 
 
 # VERIFY_MARGIN and STEADY_RHO after reset, Q0.16
-RST_VERIFY_MARGIN = 55552
-RST_STEADY_RHO = 3277
+RST_VERIFY_MARGIN = 37888
+RST_STEADY_RHO = 3264
 
 
 def rollback(E_old, X_old, E_new, X_new, margin=RST_VERIFY_MARGIN):

@@ -1082,8 +1082,8 @@ def registers():
     # Adaptation engine registers, idle
     engine_resets = [(0x040, 0), (0x048, 0), (0x04C, 512), (0x050, 0x04000003), (0x054, 16),
                      (0x058, 0x00100000), (0x05C, 20), (0x060, 2), (0x064, 0x8000), (0x068, 12),
-                     (0x06C, 0x100), (0x070, 55552), (0x074, 64), (0x080, 0), (0x084, 0),
-                     (0x088, 0), (0x08C, 0), (0x0C0, 0), (0x0D0, 0)]
+                     (0x06C, 0x100), (0x070, 37888), (0x074, 64), (0x07C, 3264), (0x080, 0),
+                     (0x084, 0), (0x088, 0), (0x08C, 0), (0x0C0, 0), (0x0D0, 0)]
     for addr, value in engine_resets:
         case.read(addr, value)
     for k in range(CHAINS):

@@ -244,12 +244,12 @@ def header_fields():
     # The header has no field masks for these, so the widths come from the register table
     for name, width in (("SETTLE", 16), ("CLIP_MAX", 16), ("LOW_POWER", 32), ("ALIGN_RATIO", 8),
                         ("LOADING", 8), ("MU", 16), ("REFINE_THRESHOLD", 32),
-                        ("VERIFY_MARGIN", 16)):
+                        ("VERIFY_MARGIN", 16), ("STEADY_RHO", 16)):
         rw_field_case(case, getattr(h, "SBD_REG_" + name), [(1 << width) - 1])
 
     # Back to the reset values, read at the header's names
     for name in ("SETTLE", "RETRY", "CLIP_MAX", "LOW_POWER", "ALIGN_RATIO", "LOADING", "MU",
-                 "REFINE", "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD"):
+                 "REFINE", "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD", "STEADY_RHO"):
         addr, value = getattr(h, "SBD_REG_" + name), getattr(h, "SBD_RST_" + name)
         case.write(addr, value)
         case.read(addr, value)

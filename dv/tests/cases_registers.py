@@ -44,8 +44,9 @@ SPEC = {
     "MU": ("RW", 0x8000, 0xFFFF, None),
     "REFINE": ("RW", 12, 0x1F, 20),
     "REFINE_THRESHOLD": ("RW", 0x100, MAX32, None),
-    "VERIFY_MARGIN": ("RW", 55552, 0xFFFF, None),
+    "VERIFY_MARGIN": ("RW", 37888, 0xFFFF, None),
     "COMMIT_LEAD": ("RW", 64, 0x1FF, 256),
+    "STEADY_RHO": ("RW", 3264, 0xFFFF, None),
     "DISCARD_TDD": ("RC", 0, 0, None),
     "DISCARD_OBS": ("RC", 0, 0, None),
     "DISCARD_CLIP": ("RC", 0, 0, None),
@@ -387,7 +388,7 @@ def register_walk():
     # Plain read-write registers, each left at its own value
     plain = ["IRQ_ENABLE", "TBL_ADDR", "TBL_GAIN", "PULSE_ADDR", "MEM_ADDR", "SETTLE", "RETRY",
              "CLIP_MAX", "LOW_POWER", "ALIGN_RATIO", "LOADING", "MU", "REFINE",
-             "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD"]
+             "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD", "STEADY_RHO"]
     per_chain = ["CFR_THR1", "CFR_THR2", "CFR_GAIN1", "CFR_GAIN2", "ACT_TAPS", "COMMIT_BEAT",
                  "GAIN_LIMIT"]
     targets = [a(name) for name in plain]

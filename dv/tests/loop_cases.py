@@ -574,7 +574,7 @@ def find_run(sequence, run):
 # Verify capture of the actuator input
 
 VERIFY_CHAIN = 0
-VERIFY_BEATS = 776
+VERIFY_BEATS = 1454
 
 
 def verify_coefficients():

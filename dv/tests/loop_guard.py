@@ -448,8 +448,8 @@ def check_first_reason(groups, check, windows):
 EDGE_CHAIN = 2
 EDGE_SEED = 94
 EDGE_LEVEL = 6554
-VERIFY_BEATS = 776
-VERIFY_SHIFT = 11
+VERIFY_BEATS = 1454
+VERIFY_SHIFT = 12
 # Measured from the start, the verify capture before the commit begins about
 # 193,700 cycles on and holds the input beats from 148 cycles before that
 EDGE_CAPTURE_AT = 193_700

@@ -38,7 +38,7 @@ def reset_reads(script, tag, chain):
     expected = [(H.SBD_REG_IRQ_STATUS, 0), (H.SBD_REG_IRQ_ENABLE, 0), (H.SBD_REG_SEQ_CTRL, 0),
                 (H.SBD_REG_MEM_ADDR, 0), (H.SBD_REG_BEAT_COUNT, None)]
     for name in ("SETTLE", "RETRY", "CLIP_MAX", "LOW_POWER", "ALIGN_RATIO", "LOADING", "MU",
-                 "REFINE", "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD"):
+                 "REFINE", "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD", "STEADY_RHO"):
         expected.append((getattr(H, "SBD_REG_" + name), getattr(H, "SBD_RST_" + name)))
     for name in ("DISCARD_TDD", "DISCARD_OBS", "DISCARD_CLIP", "DISCARD_LOWPWR", "ALIGN_DELAY",
                  "GAIN_I", "GAIN_Q", "DC_I", "DC_Q", "RECIP_I", "RECIP_Q", "RECIP_SHIFT",

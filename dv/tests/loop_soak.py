@@ -24,7 +24,7 @@ PERIOD = loop.PERIOD
 # REFINE stays at or below its reset value, so its budget holds.
 ITER_TARGET = 250_000
 MAIN_BEATS = 2731
-VERIFY_BEATS = 776
+VERIFY_BEATS = 1454
 QUIET = 18 + 16
 INIT_BOUND = 2 * 2000 + 256 + 300 + 2 * QUIET
 POLL = 4096

@@ -16,7 +16,7 @@ import sbd_adapt_model as model  # noqa: E402
 from run import verilator_build  # noqa: E402
 
 BEATS = 2731
-VERIFY_BEATS = 683
+VERIFY_BEATS = 1454
 SAMPLES = 3 * BEATS
 ALIGN_BUDGET = 15000
 TOL = 2.0 ** -12
@@ -119,7 +119,7 @@ def discard_rule(zi, zq, yi, yq, beats, tx_valid, obs_valid, clip_max, low_power
             return 1, 2
     n = 3 * beats
     power = int(np.sum(zi[:n] * zi[:n] + zq[:n] * zq[:n]))
-    if (power >> (11 if beats < 1366 else 13)) < low_power:
+    if (power >> (12 if beats < 2048 else 13)) < low_power:
         return 1, 3
     return 0, 0
 
@@ -218,7 +218,7 @@ def alignment_case(name, rng, delay, gain, dc, noise, verify=False, dump=False):
         vz = make_pair(rng, delay, gain * 1.1, dc, noise)
         vstim = os.path.join(BUILD, f"{name}_v.stim")
         write_stim(vstim, *vz, VERIFY_BEATS)
-        commands += [f"cap {VERIFY_BEATS} 8193 0 {vstim}", f"align 1 {RATIO}", "read 0 2040 50"]
+        commands += [f"cap {VERIFY_BEATS} 8193 0 {vstim}", f"align 1 {RATIO}", "read 8 4096 50"]
     out = simulate(name, commands)
 
     caps = [f for f in out if f[0] == "cap"]
@@ -258,19 +258,18 @@ def alignment_case(name, rng, delay, gain, dc, noise, verify=False, dump=False):
         if valigns:
             vres = valigns[0]
             check(f"{name}/verify_keeps_delay", vres["d_int"] == res["d_int"] and vres["h"] == res["h"])
-            # The verify window and its Farrow taps run past the 2,049 captured
-            # samples, where the buffers read as zero
+            # Samples past the verify capture read as zero
             lim = 3 * VERIFY_BEATS
             pad = np.zeros(SAMPLES - lim, np.int64)
             vi, vq, wi, wq = (np.r_[a[:lim], pad] for a in (vi, vq, wi, wq))
             y1i_v, y1q_v = interpolate(wi, wq, vres["d_int"], vres["h"])
-            G, d = model.gain_dc(model.cplx(vi, vq), model.cplx(y1i_v, y1q_v), slice(8, 2056))
+            G, d = model.gain_dc(model.cplx(vi, vq), model.cplx(y1i_v, y1q_v), model.VERIFY_WINDOW)
             g_hw = complex(*vres["g"]) / 65536
             check(f"{name}/verify_gain", abs(g_hw - G) < TOL * abs(G), f"{g_hw} vs {G}")
             check(f"{name}/verify_dc", abs(complex(*vres["d"]) - d) <= max(TOL * abs(d), 1.0),
                   f"{vres['d']} vs {d}")
             second = out[reads[0] + 1:]
-            check_pairs(name + "_verify", second, 0, 2040, vi, vq, y1i_v, y1q_v, vres)
+            check_pairs(name + "_verify", second, 8, 4096, vi, vq, y1i_v, y1q_v, vres)
 
 
 def discard_case(name, rng, beats, clip_max, low_power, tx_off=(), obs_off=(), clip_at=(),
@@ -287,10 +286,10 @@ def discard_case(name, rng, beats, clip_max, low_power, tx_off=(), obs_off=(), c
     for w in obs_off:
         ov[w] = 0
     if low_power < 0:
-        # Between the means scaled by 2^-11 and by 2^-13, so only the right shift passes
+        # Between the means scaled by 2^-12 and by 2^-13, so only the right shift passes
         n = 3 * beats
         power = int(np.sum(zi[:n] * zi[:n] + zq[:n] * zq[:n]))
-        low_power = ((power >> 11) + (power >> 13)) // 2
+        low_power = ((power >> 12) + (power >> 13)) // 2
     stim = os.path.join(BUILD, f"{name}.stim")
     write_stim(stim, zi, zq, yi, yq, beats, tv, ov)
     out = simulate(name, [f"cap {beats} {clip_max} {low_power} {stim}", f"dump {beats}"])
@@ -393,7 +392,7 @@ def edge_cases(rng):
     last = SAMPLES - 1
     discard_case("tdd_first_beat", rng, BEATS, 20, 0, tx_off=(0,))
     discard_case("tdd_last_beat", rng, BEATS, 20, 0, tx_off=(BEATS - 1,))
-    discard_case("tdd_last_verify_beat", rng, 776, 20, 0, tx_off=(775,))
+    discard_case("tdd_last_verify_beat", rng, VERIFY_BEATS, 20, 0, tx_off=(VERIFY_BEATS - 1,))
     discard_case("obs_first_beat", rng, BEATS, 20, 0, obs_off=(0,))
     discard_case("obs_last_beat", rng, BEATS, 20, 0, obs_off=(BEATS - 1,))
     discard_case("clip_last_sample", rng, BEATS, 0, 0, clip_at=(last,))
@@ -439,7 +438,7 @@ def main():
         check(f"{name}/first_reason", got == (1, reason), f"{got}, want reason {reason}")
     discard_case("clip_limit", rng, BEATS, 5, 0, clip_at=(10, 20, 30, 40, 50))
     discard_case("low_power", rng, BEATS, 20, 1 << 27, noise=1.0)
-    discard_case("power_shift_verify", rng, 776, 20, -1, noise=1.0)
+    discard_case("power_shift_verify", rng, VERIFY_BEATS, 20, -1, noise=1.0)
     discard_case("power_shift_main", rng, BEATS, 20, -1, noise=1.0)
     discard_case("verify_short", rng, VERIFY_BEATS, 20, 0)
     fail_case("uncorrelated", rng)

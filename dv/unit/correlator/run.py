@@ -25,15 +25,17 @@ COLUMNS = 24
 FIRST_N = 5
 WINDOW_FIRST = 8
 FULL_LAST = 7687
-VERIFY_PAIRS = 2048
+VERIFY_PAIRS = 4096
 PART18 = 1 << 17
 PART16 = 1 << 15
 VEC_W = 35
 RES_W = 96
 RES_MASK = (1 << RES_W) - 1
-ADDR_B, ADDR_EE, ADDR_EZ = 300, 324, 325
+ADDR_B, ADDR_EE, ADDR_EZ, ADDR_STEADY = 300, 324, 325, 326
 GRAM_BUDGET = 169_200
-VERIFY_BUDGET = 4 * VERIFY_PAIRS + 200
+# Two cycles a pair, then the test of the last segment
+VERIFY_BUDGET = 2 * VERIFY_PAIRS + 400
+RST_STEADY_RHO = model.RST_STEADY_RHO
 PRODUCT_BUDGET = 1400
 
 RESET_TAPS = 0x76543210
@@ -187,11 +189,32 @@ def make_cases(seed, short_last, full):
                   [int(r) for r in rng.choice(16, 2, replace=False)])
     gram_case(short_last, int(rng.integers(0, 1 << 32)), True, False, [int(rng.integers(0, 16))])
 
-    for rot in (0, 9):
+    def verify_case(x, y, rho, rot=None):
+        stall = int(rng.integers(0, 40)) if len(cases) % 2 else 0
+        cases.append(dict(kind="V", rot=int(rng.integers(0, 16)) if rot is None else rot,
+                          stall=stall, taps=0, rho=rho,
+                          coef=np.zeros(COLUMNS, complex), z=x, y=y))
+
+    # Unrelated full-scale pairs, with the check at its reset threshold and off
+    for rot, rho in ((0, RST_STEADY_RHO), (9, 0)):
         x = model.cplx(random_parts(rng, PART16, VERIFY_PAIRS, True), random_parts(rng, PART16, VERIFY_PAIRS, True))
         y = model.cplx(random_parts(rng, PART18, VERIFY_PAIRS, True), random_parts(rng, PART18, VERIFY_PAIRS, True))
-        cases.append(dict(kind="V", rot=rot, stall=int(rng.integers(0, 40)), taps=0,
-                          coef=np.zeros(COLUMNS, complex), z=x, y=y))
+        verify_case(x, y, rho, rot)
+
+    # Feedback close to x: steady, a gain step in one segment, and the
+    # threshold on either side of the largest segment ratio
+    x = model.cplx(random_parts(rng, PART16, VERIFY_PAIRS, False), random_parts(rng, PART16, VERIFY_PAIRS, False))
+    noise = rng.normal(0, 200, VERIFY_PAIRS) + 1j * rng.normal(0, 200, VERIFY_PAIRS)
+    steady = np.round(x * 1.02 + noise)
+    stepped = steady.copy()
+    stepped[1500:1700] = np.round(stepped[1500:1700] * 0.89)
+    for y in (steady, stepped):
+        y = model.cplx(model.clamp18(y.real), model.clamp18(y.imag))
+        verify_case(x, y, RST_STEADY_RHO)
+        g, X = model.steadiness_sums(y, x)
+        edge = int(model.steadiness_ratio(g, X) * 2 ** 16)
+        verify_case(x, y, edge)
+        verify_case(x, y, edge + 1)
     return cases
 
 
@@ -201,8 +224,9 @@ def write_stim(path, cases):
             if case["kind"] in "GV":
                 first = FIRST_N if case["kind"] == "G" else 0
                 count = len(case["z"]) - first
-                handle.write("%s %d %d %08x %s %d\n" % (case["kind"], case["rot"], case["stall"],
-                                                        case["taps"], coef_hex(case["coef"]), count))
+                handle.write("%s %d %d %08x %s %d %04x\n" % (
+                    case["kind"], case["rot"], case["stall"], case["taps"], coef_hex(case["coef"]),
+                    count, case.get("rho", 0)))
                 for n in range(first, len(case["z"])):
                     handle.write(hex_pair(case["z"][n], case["y"][n]) + "\n")
             else:
@@ -235,6 +259,7 @@ def parse(path):
 def check(cases, reads, cycles, timeouts):
     passed = failed = 0
     gram = None
+    verdicts = {False: 0, True: 0}
     gram_reads = {}
 
     def verdict(ok, text):
@@ -257,8 +282,12 @@ def check(cases, reads, cycles, timeouts):
             key = (case["taps"], len(case["z"]))
         elif kind == "V":
             E, X = model.verify_error(case["y"], case["z"])
-            expect = {ADDR_EE: (E, 0), ADDR_EZ: (X, 0)}
-            budget = VERIFY_BUDGET
+            g, Xk = model.steadiness_sums(case["y"], case["z"])
+            unsteady = model.unsteady(g, Xk, case["rho"])
+            expect = {ADDR_EE: (E, 0), ADDR_EZ: (X, 0), ADDR_STEADY: (int(unsteady), 0)}
+            # The bench withholds a pair with the stall probability in each cycle
+            budget = VERIFY_BUDGET + 2 * VERIFY_PAIRS * case["stall"] // (100 - case["stall"])
+            verdicts[unsteady] += 1
         else:
             expect = product_expect(gram, case["taps"], case["vector"], case["frac"], kind == "R")
             expect = {384 + i: value for i, value in expect.items()}
@@ -274,6 +303,13 @@ def check(cases, reads, cycles, timeouts):
             if key in gram_reads:
                 verdict(gram_reads[key] == got, "case %d: readback differs between rotations" % number)
             gram_reads[key] = got
+    # The VERIFY cases must meet both verdicts, or the steadiness compare is not exercised
+    if verdicts[False] == 0 or verdicts[True] == 0:
+        failed += 1
+        print("FAIL VERIFY cases expect %d steady and %d unsteady passes" % (verdicts[False],
+                                                                            verdicts[True]))
+    else:
+        passed += 1
     return passed, failed
 
 

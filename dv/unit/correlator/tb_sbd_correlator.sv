@@ -19,6 +19,7 @@ module tb_sbd_correlator;
   logic [          31:0] taps = '0;
   logic [COEF_BUS_W-1:0] coef = '0;
   logic [           3:0] lane_rot = '0;
+  logic [          15:0] steady_rho = '0;
   logic                  s_pair_valid = 1'b0;
   logic                  s_pair_ready;
   logic [          31:0] s_pair_z = '0;
@@ -50,6 +51,7 @@ module tb_sbd_correlator;
       .taps        (taps),
       .coef        (coef),
       .lane_rot    (lane_rot),
+      .steady_rho  (steady_rho),
       .s_pair_valid(s_pair_valid),
       .s_pair_ready(s_pair_ready),
       .s_pair_z    (s_pair_z),
@@ -144,7 +146,8 @@ module tb_sbd_correlator;
       if (fields != 1) break;
 
       if (kind == "G" || kind == "V") begin
-        fields = $fscanf(stim_fd, "%d %d %h %h %d\n", rot, stall_pct, taps, coef, count);
+        fields = $fscanf(stim_fd, "%d %d %h %h %d %h\n", rot, stall_pct, taps, coef, count,
+                         steady_rho);
         for (int pair = 0; pair < count; pair++) begin
           fields = $fscanf(stim_fd, "%h %h\n", pair_z[pair], pair_y[pair]);
         end
@@ -184,11 +187,12 @@ module tb_sbd_correlator;
       taps = $urandom;
       coef = {27{$urandom}};
       lane_rot = 4'($urandom);
+      steady_rho = 16'($urandom);
       @(posedge clk);
       if (kind == "G") begin
         read_range(0, GRAM_ENTRIES);
       end else if (kind == "V") begin
-        read_range(ADDR_EE, 2);
+        read_range(ADDR_EE, 3);
       end else begin
         read_range(ADDR_RESULT, COLUMNS);
       end
