@@ -335,7 +335,7 @@ check them at full size.
      - lowest free generator, never a busy generator, block phase and busy windows of both stages, without the checks that need the datapath and without helpers
    * - ``sequencer``
      - k-induction, depth 28
-     - an iteration ends within 266 cycles of select and an initialise within 22, when the units answer within 4 cycles, the commit flags clear within 4, ``SETTLE`` and the hold-off are at most 3 and ``RETRY`` allows at most 2 tries. A stop pending in the quiet wait or the hold-off of a capture, or in the wait before generate, leads in the next cycle to finish, or to the rollback wait after the swap
+     - an iteration ends within 296 cycles of select and an initialise within 22, when the units answer within 4 cycles, the commit flags clear within 4, ``SETTLE`` and the hold-off are at most 3 and ``RETRY`` allows at most 2 tries. A stop pending in the quiet wait or the hold-off of a capture, or in the wait before generate, leads in the next cycle to finish, or to the rollback wait after the swap
    * - ``ownership``
      - k-induction, depth 6
      - software and engine never write the tables of one chain in the same step, commits are held out of captures, and writes to engine-owned resources answer ``pslverr`` and change nothing

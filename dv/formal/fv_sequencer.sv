@@ -72,6 +72,7 @@ module fv_sequencer #(
   localparam logic [4:0] ST_INIT_SWAP = 5'd25;
   localparam logic [4:0] ST_INIT_SWAP_WAIT = 5'd26;
   localparam logic [4:0] ST_INIT_END = 5'd27;
+  localparam logic [4:0] ST_VERIFY_STEADY = 5'd28;
 
   localparam logic [1:0] PHASE_MAIN = 2'd0;
   localparam logic [1:0] PHASE_BEFORE = 2'd1;
@@ -86,11 +87,17 @@ module fv_sequencer #(
   localparam int RETRY = HOLD_STAY + QUIET_STAY + UNIT;
   localparam int CAPTURE = QUIET_STAY + UNIT + (TRIES_EFF - 1) * RETRY;
 
+  // A verify try can also be discarded as unsteady after its error pass and
+  // the four single-cycle reads, so a verify retry can take that much longer
+  localparam int JUDGE = 2 * UNIT + 4;
+  localparam int VERIFY_RETRY = RETRY + JUDGE;
+  localparam int VERIFY_CAPTURE = QUIET_STAY + UNIT + (TRIES_EFF - 1) * VERIFY_RETRY;
+
   // Cycles left after the capture of each phase, and after decide starts
   localparam int TAIL = UNIT + WAIT + 1 + WAIT + 1;
-  localparam int REST_AFTER = 2 * UNIT + 3 + TAIL;
-  localparam int REST_BEFORE = 2 * UNIT + 3 + WAIT + 1 + WAIT + TIMED + CAPTURE + REST_AFTER;
-  localparam int REST_MAIN = 4 * UNIT + WAIT + CAPTURE + REST_BEFORE;
+  localparam int REST_AFTER = JUDGE + TAIL;
+  localparam int REST_BEFORE = JUDGE + WAIT + 1 + WAIT + TIMED + VERIFY_CAPTURE + REST_AFTER;
+  localparam int REST_MAIN = 4 * UNIT + WAIT + VERIFY_CAPTURE + REST_BEFORE;
 
   // Longest iteration from select to finish, and longest initialise
   localparam int ITERATION_MAX = TIMED + CAPTURE + REST_MAIN;
@@ -269,6 +276,8 @@ module fv_sequencer #(
   logic [11:0] stay_max;
   logic [11:0] after_capture;
   logic [11:0] retries;
+  logic [11:0] retry;
+  logic [11:0] judge_retries;
   logic [11:0] rest;
 
   // Written as conditions rather than a case on the state, which Yosys
@@ -297,26 +306,29 @@ module fv_sequencer #(
   end
 
   assign retries = dut.tries_left_reg > 4'd1 ? 12'(dut.tries_left_reg - 4'd1) : 12'd0;
+  assign retry = phase == PHASE_MAIN ? 12'(RETRY) : 12'(VERIFY_RETRY);
+  assign judge_retries = phase == PHASE_MAIN ? 12'd0 : retries * 12'(VERIFY_RETRY);
 
   always_comb begin
     case (state)
       ST_SELECT: rest = 12'(CAPTURE + REST_MAIN);
-      ST_CAP_QUIET: rest = 12'(UNIT) + retries * 12'(RETRY) + after_capture;
-      ST_CAP_RUN: rest = retries * 12'(RETRY) + after_capture;
-      ST_CAP_HOLDOFF: rest = 12'(QUIET_STAY + UNIT) + retries * 12'(RETRY) + after_capture;
-      ST_ALIGN: rest = after_capture - 12'(UNIT);
+      ST_CAP_QUIET: rest = 12'(UNIT) + retries * retry + after_capture;
+      ST_CAP_RUN: rest = retries * retry + after_capture;
+      ST_CAP_HOLDOFF: rest = 12'(QUIET_STAY + UNIT) + retries * retry + after_capture;
+      ST_ALIGN: rest = after_capture - 12'(UNIT) + judge_retries;
       ST_CORRELATE: rest = 12'(REST_MAIN - 2 * UNIT);
       ST_SOLVE: rest = 12'(REST_MAIN - 3 * UNIT);
       ST_GEN_WAIT: rest = 12'(REST_MAIN - 3 * UNIT - WAIT);
-      ST_GEN: rest = 12'(CAPTURE + REST_BEFORE);
-      ST_VERIFY_READ: rest = after_capture - 12'(2 * UNIT);
-      ST_VERIFY_E: rest = after_capture - 12'(2 * UNIT + 1);
-      ST_VERIFY_X: rest = after_capture - 12'(2 * UNIT + 2);
-      ST_VERIFY_SUMS: rest = after_capture - 12'(2 * UNIT + 3);
-      ST_COMMIT_WAIT: rest = 12'(WAIT + 1 + TIMED + CAPTURE + REST_AFTER);
-      ST_SWAP: rest = 12'(WAIT + TIMED + CAPTURE + REST_AFTER);
-      ST_SWAP_WAIT: rest = 12'(TIMED + CAPTURE + REST_AFTER);
-      ST_SWAP_SETTLE: rest = 12'(CAPTURE + REST_AFTER);
+      ST_GEN: rest = 12'(VERIFY_CAPTURE + REST_BEFORE);
+      ST_VERIFY_READ: rest = after_capture - 12'(2 * UNIT) + judge_retries;
+      ST_VERIFY_E: rest = after_capture - 12'(2 * UNIT + 1) + judge_retries;
+      ST_VERIFY_X: rest = after_capture - 12'(2 * UNIT + 2) + judge_retries;
+      ST_VERIFY_STEADY: rest = after_capture - 12'(2 * UNIT + 3) + judge_retries;
+      ST_VERIFY_SUMS: rest = after_capture - 12'(2 * UNIT + 4) + judge_retries;
+      ST_COMMIT_WAIT: rest = 12'(WAIT + 1 + TIMED + VERIFY_CAPTURE + REST_AFTER);
+      ST_SWAP: rest = 12'(WAIT + TIMED + VERIFY_CAPTURE + REST_AFTER);
+      ST_SWAP_WAIT: rest = 12'(TIMED + VERIFY_CAPTURE + REST_AFTER);
+      ST_SWAP_SETTLE: rest = 12'(VERIFY_CAPTURE + REST_AFTER);
       ST_DECIDE: rest = 12'(TAIL - UNIT);
       ST_ROLL_WAIT: rest = 12'(1 + WAIT + 1);
       ST_ROLL_SWAP: rest = 12'(WAIT + 1);
