@@ -601,6 +601,7 @@ module that instantiates them.
          sbd_corr_lane            one MAC lane and its accumulators (x16)
          sbd_corr_tree            lane-sum adder tree
        sbd_corr_sums              e(n), VERIFY sums, product-mode row sums
+       sbd_corr_steady            segment sums and steadiness test of VERIFY
        sbd_corr_readback          accumulator readback
      sbd_solver                   block-floating-point solver
        sbd_solver_ctrl            Cholesky and substitution steps

@@ -464,6 +464,26 @@ delays the bypass bit of the chain along with ``x`` and shows a bypassed
 verify beat as not valid, so the capture is discarded and, once its tries
 run out, the iteration rolls back.
 
+Steady feedback
+~~~~~~~~~~~~~~~
+
+The compare assumes that the observation path has one gain through each
+verify capture. A gain step or a dropout inside the capture before the
+commit raises ``E_old``, so worse tables pass, and one after the commit rolls
+good tables back. A wider margin does not help, because it lets worse tables
+through as well. Each verify capture therefore covers 4,096 samples, and the
+correlator checks that the gain stays put across its 16 segments of 256
+samples. For each segment it sums ``g_k = conj(x)·(ỹ - x)`` and
+``X_k = |x|^2`` in the same pass as ``E`` and ``X``, at two cycles a sample, and
+marks the capture unsteady when ``|g_k| > rho·X_k`` for any segment. A small
+unit beside the lane sum (``sbd_corr_steady``) tests each finished segment
+exactly, with one shift-and-add multiplier, while the next segment
+accumulates. The sequencer reads the verdict with ``E`` and ``X``. Before the
+commit an unsteady try is discarded and retried, and after the commit the
+iteration rolls back at once, so a feedback fault can cost an iteration but
+never keeps worse tables. The rule, the threshold and the outcomes are given
+in the adaptation description (section Steadiness).
+
 Table and tap ownership
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -110,3 +110,35 @@ the case names of ``make test``.
      - ``COMMIT`` swaps at a named point, and bypass cannot be cleared before
        a loaded bank is active.
      - ``dir_bank_swap``, ``dir_bypass_switch`` and ``commit_during_capture``.
+   * - A gain step of the observation path inside the verify capture before
+       the commit raised ``E_old``, so tables that the model finds 3.1 times
+       worse were kept and driven to the DAC. A wider margin is no fix, as
+       at ``1 + margin = 2.4`` such tables pass 19 % of the time.
+     - Data corruption
+     - Each verify capture covers 4,096 samples, and the error pass sums
+       ``g_k = conj(x)·(ỹ - x)`` and ``X_k = |x|^2`` over 16 segments of 256.
+       A segment with ``|g_k| > rho·X_k`` (``STEADY_RHO``) makes the try
+       unsteady. It is retried before the commit and rolled back at once
+       after it.
+     - ``loop_guard_feedback_step``, the step and dropout cases of the
+       closed-loop verify suite, and ``unit_correlator`` (verdicts on either
+       side of the threshold, exact against the model).
+   * - The chain with index shift 1 needed a verify margin of 1.40 for three
+       standard deviations of its spread, which ``VERIFY_MARGIN`` cannot
+       hold, so converged tables on that chain were rolled back at random.
+     - Target missed
+     - The 4,096-sample window narrows the spread. Re-measured with the
+       loaded solution on every chain setting of the bench, three standard
+       deviations of that chain need 0.861, and the reset margin is 0.578
+       from the pooled spread.
+     - ``loop_verify`` (``--spread`` in the model), ``loop_adapt``.
+   * - A steadiness threshold set from the spread at convergence alone
+       (below 0.005) discards every verify capture of the identity tables,
+       whose PA compression moves ``|g_k|/X_k`` up to 0.04, so a chain would
+       never start to adapt.
+     - Hang or target missed
+     - The reset threshold is 1.25 times the largest value on identity
+       tables, 0.0498, which a step of -1 dB in the middle of the window
+       still exceeds. Software can lower it once the loop has converged.
+     - ``loop_verify`` (``--spread``, false discards on identity and
+       converged tables), ``loop_adapt`` from identity tables.

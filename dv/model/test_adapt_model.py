@@ -471,6 +471,27 @@ def test_verify_sums_and_rollback():
     assert not am.rollback(100, 1000, 100, 1000, 0)
 
 
+def test_steadiness_rule():
+    # x = 1000 everywhere, feedback 3 % high in segment 5 and exact elsewhere:
+    # g_5 = 256 * 1000 * 30 and X_5 = 256 * 1000^2, so |g_5| / X_5 = 0.03
+    x = np.full(4096, 1000 + 0j)
+    yt = x.copy()
+    yt[5 * 256:6 * 256] = 1030
+    g, X = am.steadiness_sums(yt, x)
+    assert len(g) == 16 and X == [256 * 10 ** 6] * 16
+    assert g[5] == (256 * 30000, 0) and all(v == (0, 0) for k, v in enumerate(g) if k != 5)
+    edge = 0.03 * 2 ** 16
+    assert am.unsteady(g, X, math.floor(edge))
+    assert not am.unsteady(g, X, math.ceil(edge))
+    assert not am.unsteady(g, X, 0)
+    # The imaginary part counts too: a quarter turn of 3 % in segment 0
+    yt = x.copy()
+    yt[:256] = 1000 + 30j
+    g, X = am.steadiness_sums(yt, x)
+    assert g[0] == (0, 256 * 30000)
+    assert am.unsteady(g, X, 1966) and not am.unsteady(g, X, 1967)
+
+
 # Solver references
 
 @pytest.mark.parametrize("kappa", [1e2, 1e4, 1e6])

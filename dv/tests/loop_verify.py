@@ -599,6 +599,10 @@ def report_spread(captures):
         print(f"  chain {chain}: {100 * np.mean(log > limit):.2f} % of the pairs beyond the "
               f"reset margin")
     print(f"  all chains: {100 * np.mean(np.concatenate(list(logs.values())) > limit):.2f} %")
+    for worse in (2, 3):
+        kept = {chain: 100 * np.mean(log + math.log(worse) <= limit) for chain, log in logs.items()}
+        print(f"  tables {worse} times worse kept at the reset margin: " + ", ".join(
+            f"chain {chain} {value:.2f} %" for chain, value in kept.items()))
     report_steadiness(steady, identity)
 
 
