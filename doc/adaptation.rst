@@ -58,7 +58,7 @@ Iteration
      - 300
    * - total
      - target 250,000
-     - about 235,000
+     - about 245,000
 
 Capture
 -------
@@ -409,6 +409,17 @@ window still exceeds it by about 15 %. Software that starts from converged table
 lower the threshold to about 0.01, which catches a step of -1 dB that
 leaves 21 or more samples of the window at the other gain.
 
+The check cannot tell a gain step from a gain that follows the drive level.
+Tables far from the inverse of the PA, such as tables with a strong
+compression term, move ``g_k/X_k`` with the power of each segment. In the
+model, tables with ``E/X`` of -17 dB (a coefficient of order 2 at -12,000)
+give a largest ``|g_k|/X_k`` of 0.027 to 0.095 per capture. After the commit
+such tables roll back at once, which is the right outcome. Before the commit
+they are the tables in use, so every try can be unsteady and the chain is
+then skipped. Software that starts the loop from tables worse than the
+identity tables raises ``STEADY_RHO``, or writes zero, for the first
+iterations.
+
 The tries of a verify step are shared by all reasons, so a try discarded
 for TDD and one found unsteady each use one. A verify-after try that
 follows a discarded one is checked like the first. The interface
@@ -431,25 +442,27 @@ marked not loaded (interface specification, section Actuator tables).
 Verify margin
 ~~~~~~~~~~~~~
 
-A verify capture sees only 2,048 samples, so two captures of the same tables
+A verify capture sees 4,096 samples, so two captures of the same tables
 give different values of ``E/X``. Once the loop has converged, most of ``E``
 is the residual distortion of the PA, which is concentrated on the signal
-peaks, and the number and height of the peaks in a window of about 2 µs vary
+peaks, and the number and height of the peaks in a window of about 4 µs vary
 a lot. The receiver noise at -70 dBFS lies about 17 dB below this floor. The
 margin has to cover the spread, or converged iterations are rolled back at
 random. A margin of 0.05 rolled back 7 of the 16 iterations of the
-closed-loop bench.
+closed-loop bench when the window was 2,048 samples.
 
 We measured the spread in the NumPy model of the bench
 (``python3 dv/tests/loop_verify.py --spread``). It uses the stimulus and PA
 of the bench, a receiver with the bench's delay, gain, DC and noise, and the
-table generator, alignment, reader and verify sums of the adaptation model. Each chain is adapted from identity
-tables for three iterations. Each of the next four iterations then gives a
-set of tables that is held for 2,500 verify captures at random points of the
-stimulus, each with its own receiver noise. The ratio ``q = (E_2/X_2) /
-(E_1/X_1)`` of two captures is the quantity that the rule compares with
-``1 + VERIFY_MARGIN / 2^16``, and we form it from 5,000 disjoint pairs per
-chain.
+table generator, alignment, reader and verify sums of the adaptation model.
+The tables come from the float64 solution of the loaded system at the reset
+``LOADING``, which is where the refinement of the loaded system converges.
+Each chain is adapted from identity tables for three iterations. Each of the
+next four iterations then gives a set of tables that is held for 2,500
+verify captures at random points of the stimulus, each with its own receiver
+noise. The ratio ``q = (E_2/X_2) / (E_1/X_1)`` of two captures is the
+quantity that the rule compares with ``1 + VERIFY_MARGIN / 2^16``, and we
+form it from 5,000 disjoint pairs per chain.
 
 .. list-table::
    :header-rows: 1
@@ -460,60 +473,91 @@ chain.
      - Standard deviation of ``ln q``
      - ``q`` at 1 %, 99 %, 99.9 %
      - Largest ``q``
+     - Pairs above the reset margin
    * - 0
      - 0
-     - -41.3 dB
-     - 0.153
-     - 0.69, 1.43, 1.63
-     - 2.07
+     - -41.5 dB
+     - 0.126
+     - 0.74, 1.33, 1.45
+     - 1.60
+     - 0.02 %
    * - 1
      - 0
-     - -41.5 dB
-     - 0.177
-     - 0.65, 1.52, 1.72
-     - 1.92
+     - -41.4 dB
+     - 0.137
+     - 0.72, 1.40, 1.49
+     - 1.57
+     - 0 %
    * - 2
      - 0
-     - -41.0 dB
-     - 0.163
-     - 0.67, 1.50, 1.74
-     - 1.89
+     - -41.6 dB
+     - 0.121
+     - 0.74, 1.37, 1.53
+     - 1.79
+     - 0.08 %
    * - 3
      - 1
-     - -42.2 dB
-     - 0.292
-     - 0.51, 1.92, 2.42
-     - 2.60
+     - -42.3 dB
+     - 0.207
+     - 0.63, 1.62, 1.87
+     - 2.00
+     - 1.42 %
 
-The median of ``q`` is within 0.5 % of one on every chain, and ``ln q`` is
+The median of ``q`` is within 0.1 % of one on every chain, and ``ln q`` is
 close to normal. Over the four chains together its standard deviation is
-``sigma = 0.204``. The spread also depends on the tables. For single sets of
-tables, the standard deviation ranged from 0.10 to 0.34.
+``sigma = 0.152``, against 0.204 with the 2,048-sample window. The spread
+also depends on the tables. For single sets of tables, the standard
+deviation ranged from 0.10 to 0.22.
 
 The reset value of ``VERIFY_MARGIN`` is ``exp(3·sigma) - 1`` rounded up to a
-multiple of 2^-8, which is 0.848 (55,552 in Q0.16). For a pair of captures
-of unchanged tables, ``q`` exceeds it in 0.5 % of the pairs over all chains,
-0.02 % on chains 0 to 2 and 1.8 % on chain 3. Chain 3 spreads more because
-its index shift of 1 sends every sample above half of full-scale power to the
-last table entry, so its floor error is concentrated even more on the peaks.
-Three standard deviations of chain 3 alone would need a margin of 1.40, and
-the register cannot hold a margin of 1 or more. The rule should be applied
-again when the verify window, the receiver noise or the drive level
-changes.
+multiple of 2^-8, which is 0.578 (37,888 in Q0.16). For a pair of captures
+of unchanged tables, ``q`` exceeds it in 0.38 % of the pairs over all
+chains, 0.03 % on chains 0 to 2 and 1.42 % on chain 3. Chain 3 spreads more
+because its index shift of 1 sends every sample above half of full-scale
+power to the last table entry, so its floor error is concentrated even more
+on the peaks. Three standard deviations of chain 3 alone need a margin of
+0.861, which the register can now hold. We keep the pooled rule, because a
+margin of 0.861 would keep tables twice as bad on chains 0 to 2 in about
+30 % of the iterations. The rule should be applied again when the verify
+window, the receiver noise or the drive level changes.
+
+With the same pairs standing for the noise of a verify, tables twice as bad
+as the ones in use are kept in 2.9 to 4.5 % of the iterations on chains 0 to
+2 and in 12.6 % on chain 3, and tables three times as bad in none of the
+pairs on chains 0 to 2 and 0.10 % on chain 3.
+
+The steadiness check costs nothing on steady feedback at the reset
+threshold. Over the same 40,000 captures of converged tables the largest
+``|g_k|/X_k`` was 0.0049 and over 4,000 captures of identity tables 0.039,
+so no capture was discarded in either set (a false-discard rate below
+0.003 % on converged tables and below 0.03 % on identity tables).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tables
+     - Captures
+     - Largest ``|g_k|/X_k``, median, 99 %, largest
+     - False discards at ``STEADY_RHO`` = 0.0498
+   * - identity, chains 0 to 3
+     - 4 x 1,000
+     - 0.021, 0.034, 0.039
+     - 0
+   * - converged, chains 0 to 3
+     - 4 x 10,000
+     - 0.0019, 0.0036, 0.0049
+     - 0
 
 After convergence the tables themselves still change from one iteration to
 the next, because every main capture sees a different set of peaks. In the
 model, the true error of the new tables differs from that of the old ones by
 13 to 16 % rms (each averaged over 16 captures), with the largest change
 +36 %. Changes of this size lie within the spread of a single verify pair, so
-the verify step keeps them. With the spread of converged tables, new tables
-that are worse by a factor of three are rolled back in 99 % of the
-iterations, and those worse by a factor of two in about two of three. Tables
-whose error sits mainly on the peaks spread much more, and a single capture
-can miss them. With the reset margin, the model rolled back none of 240
-iterations after convergence (``python3 dv/tests/loop_verify.py --follow``).
-Note that the model uses the loaded first solve instead of the refined one.
-It reaches the same ACLR as the bench (about -46 dBc).
+the verify step keeps them. With the reset margin, the model rolled back 1 of
+240 iterations after convergence (``python3 dv/tests/loop_verify.py
+--follow``). Note that the model uses the float64 solution of the loaded
+system instead of the refined one. It reaches the same ACLR as the bench
+(about -46 dBc).
 
 On the bench the refined solve behaves differently. In
 ``verify_refined_tables`` (six single iterations on chain 0 with the reset

@@ -591,6 +591,10 @@ def check_model_worse(check, chain):
 def bypass_script():
     chain = BYPASS_CHAIN
     script = wrong_tables_script(chain)
+    # The compare must judge the wrong tables here. Their compression moves
+    # |g_k|/X_k past the reset STEADY_RHO in most captures, which would roll
+    # the judged run back before the compare, so the check is off.
+    script.write(H.SBD_REG_STEADY_RHO, 0)
 
     # Judged in traffic first, then with bypass set from correlate on, in the
     # main capture alone, and from verify after on
