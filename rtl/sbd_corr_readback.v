@@ -80,7 +80,7 @@ module sbd_corr_readback #(
       end
     end
     if (rd_take) begin
-      rd_lane_reg <= rd_lane;
+      rd_lane_reg   <= rd_lane;
       rd_x_reg      <= rd_addr == ADDR_EZ;
       rd_steady_reg <= rd_addr == ADDR_STEADY;
     end
@@ -90,7 +90,7 @@ module sbd_corr_readback #(
   wire [2*ACC_W-1:0] rd_entry_data = lane_rd_data[rd_lane_reg*2*ACC_W+:2*ACC_W];
   wire [  ACC_W-1:0] rd_verify_data = rd_steady_reg ? {{(ACC_W - 1) {1'b0}}, unsteady} :
       rd_x_reg ? ver_x : ver_e;
-  reg  [2*RES_W-1:0] rd_value;
+  reg [2*RES_W-1:0] rd_value;
 
   always @(*) begin
     case (rd_src_reg)

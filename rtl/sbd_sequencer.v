@@ -218,8 +218,9 @@ module sbd_sequencer (
 
   // Steadiness verdict of a verify try, read in the cycle after its request
   wire unsteady_seen = state_reg == ST_VERIFY_SUMS && acc_rd_data[0];
+  wire steady_retry = unsteady_seen && phase_reg == PHASE_BEFORE && !last_try;
   wire steady_gave_up = unsteady_seen && phase_reg == PHASE_BEFORE && last_try;
-  wire steady_rolled = unsteady_seen && (phase_reg == PHASE_AFTER || last_try);
+  wire steady_rolled = unsteady_seen && !steady_retry;
 
   // Next chain after an iteration: the mode and mask of this cycle apply
   reg finish_idle;
@@ -320,10 +321,10 @@ module sbd_sequencer (
       ST_VERIFY_X:      state_next = ST_VERIFY_STEADY;
       ST_VERIFY_STEADY: state_next = ST_VERIFY_SUMS;
       ST_VERIFY_SUMS: begin
-        if (steady_rolled) begin
-          state_next = ST_DECIDE;
-        end else if (unsteady_seen) begin
+        if (steady_retry) begin
           state_next = ST_CAP_HOLDOFF;
+        end else if (steady_rolled) begin
+          state_next = ST_DECIDE;
         end else begin
           state_next = phase_reg == PHASE_BEFORE ? ST_COMMIT_WAIT : ST_DECIDE;
         end
@@ -333,7 +334,7 @@ module sbd_sequencer (
           state_next = ST_SWAP;
         end
       end
-      ST_SWAP:        state_next = ST_SWAP_WAIT;
+      ST_SWAP:          state_next = ST_SWAP_WAIT;
       ST_SWAP_WAIT: begin
         if (!chain_pending) begin
           state_next = ST_SWAP_SETTLE;
@@ -359,7 +360,7 @@ module sbd_sequencer (
           state_next = ST_ROLL_SWAP;
         end
       end
-      ST_ROLL_SWAP:   state_next = ST_ROLL_SWAP_WAIT;
+      ST_ROLL_SWAP:     state_next = ST_ROLL_SWAP_WAIT;
       ST_ROLL_SWAP_WAIT: begin
         if (!chain_pending) begin
           state_next = ST_FINISH;
@@ -378,14 +379,14 @@ module sbd_sequencer (
           state_next = committed_reg ? ST_INIT_END : ST_INIT_SWAP;
         end
       end
-      ST_INIT_SWAP:   state_next = ST_INIT_SWAP_WAIT;
+      ST_INIT_SWAP:     state_next = ST_INIT_SWAP_WAIT;
       ST_INIT_SWAP_WAIT: begin
         if (!chain_pending) begin
           state_next = ST_INIT_GEN;
         end
       end
-      ST_INIT_END:    state_next = ST_IDLE;
-      default:        state_next = ST_IDLE;
+      ST_INIT_END:      state_next = ST_IDLE;
+      default:          state_next = ST_IDLE;
     endcase
 
     // A stop takes effect where one step of an iteration hands over to the next
@@ -546,27 +547,27 @@ module sbd_sequencer (
   wire swap_now = entered_reg &&
       (state_reg == ST_SWAP || state_reg == ST_ROLL_SWAP || state_reg == ST_INIT_SWAP);
 
-  assign cap_start    = state_reg == ST_CAP_RUN && entered_reg;
-  assign cap_beats    = verify_phase ? VERIFY_BEATS : MAIN_BEATS;
-  assign cap_verify   = verify_phase;
-  assign align_start  = state_reg == ST_ALIGN && entered_reg;
+  assign cap_start = state_reg == ST_CAP_RUN && entered_reg;
+  assign cap_beats = verify_phase ? VERIFY_BEATS : MAIN_BEATS;
+  assign cap_verify = verify_phase;
+  assign align_start = state_reg == ST_ALIGN && entered_reg;
   assign align_verify = verify_phase;
-  assign rd_start     = (state_reg == ST_CORRELATE || state_reg == ST_VERIFY_READ) && entered_reg;
-  assign rd_first     = verify_phase ? VERIFY_FIRST : GRAM_FIRST;
-  assign rd_count     = verify_phase ? VERIFY_COUNT : GRAM_COUNT;
-  assign corr_start   = rd_start;
-  assign corr_op      = verify_phase ? `SBD_CORR_VERIFY : `SBD_CORR_GRAM;
+  assign rd_start = (state_reg == ST_CORRELATE || state_reg == ST_VERIFY_READ) && entered_reg;
+  assign rd_first = verify_phase ? VERIFY_FIRST : GRAM_FIRST;
+  assign rd_count = verify_phase ? VERIFY_COUNT : GRAM_COUNT;
+  assign corr_start = rd_start;
+  assign corr_op = verify_phase ? `SBD_CORR_VERIFY : `SBD_CORR_GRAM;
   assign acc_rd_en    = state_reg == ST_VERIFY_E || state_reg == ST_VERIFY_X ||
       state_reg == ST_VERIFY_STEADY;
   assign acc_rd_addr  = state_reg == ST_VERIFY_E ? ACC_E :
       state_reg == ST_VERIFY_X ? ACC_X : ACC_STEADY;
-  assign solve_start  = state_reg == ST_SOLVE && entered_reg;
-  assign gen_start    = (state_reg == ST_GEN || state_reg == ST_INIT_GEN) && entered_reg;
-  assign gen_current  = step_of(state_reg, phase_reg) == `SBD_STEP_INIT;
-  assign commit_req   = swap_now ? chain_onehot : {CH{1'b0}};
-  assign coef_commit  = state_reg == ST_SWAP && entered_reg;
+  assign solve_start = state_reg == ST_SOLVE && entered_reg;
+  assign gen_start = (state_reg == ST_GEN || state_reg == ST_INIT_GEN) && entered_reg;
+  assign gen_current = step_of(state_reg, phase_reg) == `SBD_STEP_INIT;
+  assign commit_req = swap_now ? chain_onehot : {CH{1'b0}};
+  assign coef_commit = state_reg == ST_SWAP && entered_reg;
   assign coef_restore = state_reg == ST_ROLL_SWAP && entered_reg;
-  assign init_done    = state_reg == ST_INIT_END ? chain_onehot : {CH{1'b0}};
+  assign init_done = state_reg == ST_INIT_END ? chain_onehot : {CH{1'b0}};
 
   // Raised while the chain is still locked, so no software commit can take
   // the bank in the cycle that it is dropped

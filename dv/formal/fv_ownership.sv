@@ -188,6 +188,7 @@ module fv_ownership (
       .refine_thresh(),
       .verify_margin(verify_margin),
       .commit_lead  (commit_lead),
+      .steady_rho   (),
       .gain_limit   (gain_limit),
       .step         (step),
       .status_chain (chain),
@@ -431,7 +432,8 @@ module fv_ownership (
   assign state = u_sequencer.state_reg;
   assign phase = u_sequencer.phase_reg;
   assign before_swap = state == 5'd1 || (state >= 5'd2 && state <= 5'd5 && phase != 2'd2) ||
-      (state >= 5'd6 && state <= 5'd9) || (state >= 5'd10 && state <= 5'd13 && phase == 2'd1) ||
+      (state >= 5'd6 && state <= 5'd9) ||
+      ((state >= 5'd10 && state <= 5'd13 || state == 5'd28) && phase == 2'd1) ||
       state == 5'd14 || state == 5'd15;
 
   // Checks
