@@ -916,6 +916,9 @@ def margin_script():
     lc.write_coefficients(script, chain, new)
     script.write(H.SBD_REG_MU, 0)
     script.write(H.SBD_REG_CLIP_MAX, 0xFFFF)
+    # The receiver noise of this case alone moves |g_k|/X_k past the reset
+    # STEADY_RHO, and the compare must decide, so the steadiness check is off
+    script.write(H.SBD_REG_STEADY_RHO, 0)
     script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
     for tag, first, written, step, delay, rolled in MARGIN_RUNS:
         script.write(H.SBD_REG_IRQ_STATUS, MAX32)
@@ -932,6 +935,7 @@ def margin_script():
     script.write(H.SBD_REG_VERIFY_MARGIN, H.SBD_RST_VERIFY_MARGIN)
     script.write(H.SBD_REG_MU, H.SBD_RST_MU)
     script.write(H.SBD_REG_CLIP_MAX, H.SBD_RST_CLIP_MAX)
+    script.write(H.SBD_REG_STEADY_RHO, H.SBD_RST_STEADY_RHO)
     script.plusargs = [MARGIN_NOISE]
     return script
 
