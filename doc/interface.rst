@@ -839,8 +839,8 @@ cycle.
        follows
    * - Unsteady verify try, with ``SKIPPED`` after the last try before the
        commit
-     - the first cycle after the error pass of the try, in the hold-off or
-       in decide
+     - the first cycle of the hold-off that follows the try, or of decide,
+       five cycles after the correlator has finished the error pass
 
 Access rules and timing
 -----------------------
