@@ -88,3 +88,42 @@ module sbd_correlator_checker #(
   else $error("accumulator entry issued twice in one sample, lanes %b", reuse);
 
 endmodule
+
+// Steadiness test of a VERIFY pass: a finished segment never waits for the
+// test of the one before, and a verdict holds until the next operation
+module sbd_corr_steady_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       start,
+    input logic       segment_end,
+    input logic [2:0] phase,
+    input logic       unsteady
+);
+
+  localparam logic [2:0] T_IDLE = 3'd0;
+  localparam logic [2:0] T_COMPARE = 3'd5;
+  localparam int TEST_CYCLES = 161;
+
+  a_segment_free :
+  assert property (@(posedge clk) disable iff (!rst_n) segment_end |-> phase == T_IDLE)
+  else $error("segment finished while the test of the one before ran");
+
+  a_test_length :
+  assert property (@(posedge clk) disable iff (!rst_n || start)
+      phase == T_IDLE ##1 phase != T_IDLE |-> ##(TEST_CYCLES - 1) phase == T_COMPARE)
+  else $error("steadiness test not %0d cycles long", TEST_CYCLES);
+
+  a_verdict_held :
+  assert property (@(posedge clk) disable iff (!rst_n) unsteady && !start |=> unsteady)
+  else $error("unsteady verdict dropped within an operation");
+
+endmodule
+
+bind sbd_corr_steady sbd_corr_steady_checker u_steady_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (start),
+    .segment_end(segment_end),
+    .phase      (phase_reg),
+    .unsteady   (unsteady_reg)
+);
