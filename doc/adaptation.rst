@@ -46,13 +46,13 @@ Iteration
    * - verify before
      - capture of 1,454 beats of ``x`` and ``y``, gain and DC, error and
        steadiness sums over 4,096 samples at 2 cycles a sample
-     - 14,000
+     - 14,500
    * - commit
      - swap at beat counter plus ``COMMIT_LEAD``
      - 256
    * - verify after
      - as verify before, on the new tables
-     - 14,000
+     - 14,500
    * - decide
      - keep, or swap back and restore the previous coefficients
      - 300
