@@ -120,9 +120,12 @@ the case names of ``make test``.
        A segment with ``|g_k| > rho·X_k`` (``STEADY_RHO``) makes the try
        unsteady. It is retried before the commit and rolled back at once
        after it.
-     - ``loop_guard_feedback_step``, the step and dropout cases of the
-       closed-loop verify suite, and ``unit_correlator`` (verdicts on either
-       side of the threshold, exact against the model).
+     - ``loop_guard_feedback_step``, the ``steady_*`` closed-loop cases
+       (steps of -1 dB and -10 dB and dropouts at the start, middle and end
+       of each verify capture, a short dropout, a step after the commit,
+       every try unsteady, software tables 2 and 3 times worse), and
+       ``unit_correlator`` (verdicts on either side of the threshold, exact
+       against the model).
    * - The chain with index shift 1 needed a verify margin of 1.40 for three
        standard deviations of its spread, which ``VERIFY_MARGIN`` cannot
        hold, so converged tables on that chain were rolled back at random.
