@@ -854,8 +854,10 @@ def check_commit(script):
         if swap is None or verify is None:
             check("commit/seen", False, f"swap {swap}, verify after {verify}")
         else:
+            # The wait polls every POLL cycles, so it sees commit up to POLL cycles
+            # after the request, and only 100 and 250 fall outside this window
             delay = swap[1] - seen
-            check("commit/lead_from_verify_before", LEADS[1] <= delay + 2
+            check("commit/lead_from_verify_before", LEADS[1] <= delay + 2 + POLL
                   and delay <= LEADS[1] + POLL + LATENCY,
                   f"bank changed by {delay} cycles after commit was seen, leads {LEADS}")
             settle = verify[1] - swap[0]
