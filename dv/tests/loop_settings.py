@@ -855,7 +855,7 @@ def check_commit(script):
             check("commit/seen", False, f"swap {swap}, verify after {verify}")
         else:
             # The wait polls every POLL cycles, so it sees commit up to POLL cycles
-            # after the request, and only 100 and 250 fall outside this window
+            # after the request
             delay = swap[1] - seen
             check("commit/lead_from_verify_before", LEADS[1] <= delay + 2 + POLL
                   and delay <= LEADS[1] + POLL + LATENCY,
