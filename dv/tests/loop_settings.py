@@ -854,8 +854,10 @@ def check_commit(script):
         if swap is None or verify is None:
             check("commit/seen", False, f"swap {swap}, verify after {verify}")
         else:
+            # The wait polls every POLL cycles, so it sees commit up to POLL cycles
+            # after the request
             delay = swap[1] - seen
-            check("commit/lead_from_verify_before", LEADS[1] <= delay + 2
+            check("commit/lead_from_verify_before", LEADS[1] <= delay + 2 + POLL
                   and delay <= LEADS[1] + POLL + LATENCY,
                   f"bank changed by {delay} cycles after commit was seen, leads {LEADS}")
             settle = verify[1] - swap[0]
@@ -916,6 +918,9 @@ def margin_script():
     lc.write_coefficients(script, chain, new)
     script.write(H.SBD_REG_MU, 0)
     script.write(H.SBD_REG_CLIP_MAX, 0xFFFF)
+    # The receiver noise of this case alone moves |g_k|/X_k past the reset
+    # STEADY_RHO, and the compare must decide, so the steadiness check is off
+    script.write(H.SBD_REG_STEADY_RHO, 0)
     script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
     for tag, first, written, step, delay, rolled in MARGIN_RUNS:
         script.write(H.SBD_REG_IRQ_STATUS, MAX32)
@@ -932,6 +937,7 @@ def margin_script():
     script.write(H.SBD_REG_VERIFY_MARGIN, H.SBD_RST_VERIFY_MARGIN)
     script.write(H.SBD_REG_MU, H.SBD_RST_MU)
     script.write(H.SBD_REG_CLIP_MAX, H.SBD_RST_CLIP_MAX)
+    script.write(H.SBD_REG_STEADY_RHO, H.SBD_RST_STEADY_RHO)
     script.plusargs = [MARGIN_NOISE]
     return script
 
