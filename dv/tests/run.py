@@ -369,6 +369,17 @@ SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_settings.py", "--
                for name in ("settings_sequencer", "settings_capture", "settings_align",
                             "settings_solve", "settings_commit", "settings_margin")})
 
+# Each steadiness and loading case is a suite of its own, so one can be listed as a known failure alone
+SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_steady.py", "--only", name]
+               for name in ("steady_step_1db_before", "steady_step_1db_after",
+                            "steady_step_10db_before", "steady_step_10db_after",
+                            "steady_dropout_before", "steady_dropout_after", "steady_dropout_short",
+                            "steady_after_at_once", "steady_all_tries", "steady_worse_2x",
+                            "steady_worse_3x")})
+SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_loading.py", "--only", name]
+               for name in ("loading_solve", "loading_refine", "refined_loading_solve",
+                            "refined_loading_refine", "solution_pivot_zero")})
+
 
 def run_suite(item):
     name, command = item
