@@ -16,7 +16,7 @@ module tb_sbd_solver;
   logic                  rst_n = 1'b0;
   logic                  start = 1'b0;
   logic [           7:0] loading;
-  logic [           7:0] refined_loading;
+  logic [           7:0] refine_loading;
   logic [          15:0] mu;
   logic [           4:0] refine_steps;
   logic [          31:0] refine_thresh;
@@ -50,7 +50,7 @@ module tb_sbd_solver;
       .rst_n        (rst_n),
       .start        (start),
       .loading      (loading),
-      .refined_loading(refined_loading),
+      .refine_loading(refine_loading),
       .mu           (mu),
       .refine_steps (refine_steps),
       .refine_thresh(refine_thresh),
@@ -98,16 +98,16 @@ module tb_sbd_solver;
   int case_num;
   int corr_requests;
 
-  // Loaded correlator results as the length pass reads them, for the exact check
-  localparam int S_OPERAND = 4;
+  // Loaded correlator results as the length pass scales them, for the exact check
+  localparam int S_LOADED = 5;
   localparam logic [2:0] P_LEN = 3'd1;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_refine.u_pass.u_core.valid_reg[S_OPERAND] &&
-        u_dut.u_refine.u_pass.u_core.pass_reg[S_OPERAND] == P_LEN) begin
+    if (rst_n && u_dut.u_refine.u_pass.u_core.valid_reg[S_LOADED] &&
+        u_dut.u_refine.u_pass.u_core.pass_reg[S_LOADED] == P_LEN) begin
       $fwrite(out_fd, "L %0d %0d %0d %028h %028h\n", case_num, corr_requests,
-              u_dut.u_refine.u_pass.u_core.index_reg[S_OPERAND],
-              u_dut.u_refine.u_pass.u_core.loaded_q, u_dut.u_refine.u_pass.u_core.loaded_i);
+              u_dut.u_refine.u_pass.u_core.index_reg[S_LOADED],
+              u_dut.u_refine.u_pass.u_scale.loaded_q, u_dut.u_refine.u_pass.u_scale.loaded_i);
     end
   end
 
@@ -221,7 +221,7 @@ module tb_sbd_solver;
         acc_mem[a] = word;
       end
       loading      <= 8'(load_value);
-      refined_loading <= 8'(refined_value);
+      refine_loading <= 8'(refined_value);
       mu           <= 16'(mu_value);
       refine_steps <= 5'(steps_value);
       refine_thresh <= 32'(thresh_value);
