@@ -13,7 +13,7 @@ import loop_irq as li
 import loop_reset as lr
 import loop_verify as lv
 from cases_header import load_header
-from loop_irq import chain_reg, wait_step
+from loop_irq import wait_step
 
 sm = loop.sm
 am = lc.am
@@ -71,11 +71,11 @@ def position_sample(fraction):
 
 # Script pieces
 
-def base_script():
+def base_script(tries=TRIES):
     """Both chains prepared, the same for every run, so each run starts on the same beat."""
     script = lg.wrong_tables_script(BEFORE_CHAIN)
     lr.prepare_chain(script, AFTER_CHAIN, after_coefficients())
-    script.write(H.SBD_REG_RETRY, HOLDOFF << H.SBD_RETRY_HOLDOFF_SHIFT | TRIES)
+    script.write(H.SBD_REG_RETRY, HOLDOFF << H.SBD_RETRY_HOLDOFF_SHIFT | tries)
     script.write(H.SBD_REG_IRQ_ENABLE, li.ENGINE)
     for addr in li.DISCARDS.values():
         script.write(addr, 0)
@@ -87,7 +87,7 @@ def after_coefficients():
     return lc.coefficients(lc.RESET_TAPS, AFTER_SEED)
 
 
-def iteration(script, tag, chain, slot, watch_discard=False):
+def iteration(script, tag, chain, slot, watch_discard=False, commits=True):
     """One single iteration from the start of a slot, to idle, with its closing reads."""
     lg.arm_single(script, chain)
     lc.align_to_beat(script, script.first + slot * SLOT, (tag, "aligned"), 2 * SLOT)
@@ -98,8 +98,9 @@ def iteration(script, tag, chain, slot, watch_discard=False):
         script.wait(H.SBD_REG_DISCARD_OBS, MAX32, 0, lc.ITER_TIMEOUT, not_equal=True,
                     label=(tag, "discarded"))
         script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "after_discard"))
-    wait_step(script, tag, H.SBD_STEP_COMMIT, "at_commit")
-    wait_step(script, tag, H.SBD_STEP_VERIFY_AFTER, "at_verify_after")
+    if commits:
+        wait_step(script, tag, H.SBD_STEP_COMMIT, "at_commit")
+        wait_step(script, tag, H.SBD_STEP_VERIFY_AFTER, "at_verify_after")
     li.finish(script, tag, chain)
     script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
     for memory in (H.SBD_MEM_COEF, H.SBD_MEM_PREV, H.SBD_MEM_PENDING):
@@ -119,12 +120,13 @@ def calibration_script():
     iteration(script, "after", AFTER_CHAIN, 0)
     capture_reads(script, "after", AFTER_CHAIN)
     iteration(script, "before", BEFORE_CHAIN, 1)
+    capture_reads(script, "before", BEFORE_CHAIN)
     return script
 
 
-def disturbed_script(chain, burst, watch_discard):
-    script = base_script()
-    iteration(script, "run", chain, 0, watch_discard)
+def disturbed_script(chain, burst, watch_discard, tries=TRIES):
+    script = base_script(tries)
+    iteration(script, "run", chain, 0, watch_discard, commits=tries > 1)
     capture_reads(script, "run", chain)
     lcon.settle_and_dump(script, "final", chain)
     script.plusargs = burst_plusargs(*burst)
@@ -196,6 +198,17 @@ def check_end(check, tag, regs, bits, discards, skipped=0):
     li.check_idle(check, tag, regs, skipped)
 
 
+def after_discards(check, tag, group, chain, before=0):
+    """Discards expected with the capture after the commit in the buffers, from the model."""
+    g, X = steadiness(check, tag, group, chain)
+    segment, ratio = worst_segment(g, X)
+    unsteady = am.unsteady(g, X, H.SBD_RST_STEADY_RHO)
+    print(f"  info {tag}: capture after the commit {'unsteady' if unsteady else 'steady'} in "
+          f"the model, largest |g_k|/X_k {ratio:.4f} in segment {segment}")
+    count = before + int(unsteady)
+    return {"obs": count} if count else {}
+
+
 def check_coefficients(check, tag, group, coef):
     current = lc.coefficient_values(group["words"][H.SBD_MEM_COEF])
     check(f"{tag}/current_kept", np.array_equal(current, coef),
@@ -204,7 +217,8 @@ def check_coefficients(check, tag, group, coef):
 
 def step_cycles(group):
     cycles = group["cycles"]
-    return {name: cycles[f"at_{name}"] for name in ("verify_before", "commit", "verify_after")}
+    return {name: cycles[f"at_{name}"] for name in ("verify_before", "commit", "verify_after")
+            if f"at_{name}" in cycles}
 
 
 def reference(groups, check):
@@ -217,8 +231,10 @@ def reference(groups, check):
         result[tag] = dict(iter_cycles=regs["iter_cycles"], steps=steps,
                            verify_before_length=steps["commit"] - steps["verify_before"])
         if tag == "before":
-            # Rolled back by the compare, as the model finds these tables 3.1 times worse
-            check_end(check, "calibration/before", regs, ROLLED, {})
+            # Rolled back, as the model finds these tables 3.1 times worse, by the compare
+            # or, where their error makes the capture after the commit unsteady, at once
+            check_end(check, "calibration/before", regs, ROLLED,
+                      after_discards(check, "calibration/before", group, chain))
             result[tag]["capture"] = steps["verify_before"] + QUIET // 2
         else:
             check_end(check, "calibration/after", regs, H.SBD_IRQ_ITER_DONE, {})
@@ -248,9 +264,11 @@ def run_calibration(binary, name):
 
 # Disturbances before and after the commit
 
-def before_run(binary, name, ref, burst, tag):
-    """Wrong tables, a disturbance in the first verify-before try: discarded, retried, rolled back."""
-    script = disturbed_script(BEFORE_CHAIN, burst, watch_discard=True)
+def before_run(binary, name, ref, burst, tag, tries=TRIES):
+    """Wrong tables and a disturbance in the first verify-before try. With a further try
+    it is discarded and retried and the tables roll back, as the only try the chain is
+    skipped and the try stays in the buffers."""
+    script = disturbed_script(BEFORE_CHAIN, burst, watch_discard=True, tries=tries)
     start = burst[0]
     good, wrong = lg.bypass_coefficients()
 
@@ -258,19 +276,36 @@ def before_run(binary, name, ref, burst, tag):
         group = groups["run"]
         regs = group["regs"]
         steps = step_cycles(group)
-        check(f"{tag}/in_verify_before", steps["verify_before"] < start < group["cycles"]
-              ["discarded"], f"verify before from {steps['verify_before']}, discard seen "
-              f"{group['cycles']['discarded']}, disturbance from {start}")
-        after = regs["after_discard"]
-        check(f"{tag}/still_verify_before", after & BUSY_STEP
-              == H.SBD_SEQ_STATUS_BUSY | H.SBD_STEP_VERIFY_BEFORE, f"SEQ_STATUS {after:08x}")
-        check_end(check, tag, regs, ROLLED, {"obs": 1})
 
-        # A retry adds the hold-off and one more try of verify before
-        extra = regs["iter_cycles"] - ref["before"]["iter_cycles"]
-        want = HOLDOFF + ref["before"]["verify_before_length"]
-        check(f"{tag}/one_retry", abs(extra - want) <= 4 * POLL,
-              f"ITER_CYCLES {extra} over the undisturbed run, hold-off and a try {want}")
+        # The first try sees the disturbance and is discarded at its end
+        first_try = ref["before"]["verify_before_length"]
+        discarded = group["cycles"]["discarded"] - steps["verify_before"]
+        check(f"{tag}/in_first_try", steps["verify_before"] < start
+              and abs(discarded - first_try) <= 4 * POLL,
+              f"verify before from {steps['verify_before']}, disturbance from {start}, "
+              f"discard seen {discarded} cycles in, an undisturbed try takes {first_try}")
+        after = regs["after_discard"]
+        if tries > 1:
+            check(f"{tag}/still_verify_before", after & BUSY_STEP
+                  == H.SBD_SEQ_STATUS_BUSY | H.SBD_STEP_VERIFY_BEFORE, f"SEQ_STATUS {after:08x}")
+            check_end(check, tag, regs, ROLLED,
+                      after_discards(check, tag, group, BEFORE_CHAIN, before=1))
+
+            # One retry: verify before lasts two tries and the hold-off
+            length = steps["commit"] - steps["verify_before"]
+            want = HOLDOFF + 2 * first_try
+            extra = regs["iter_cycles"] - ref["before"]["iter_cycles"]
+            check(f"{tag}/one_retry", abs(length - want) <= 4 * POLL,
+                  f"verify before {length} cycles, hold-off and two tries {want}, ITER_CYCLES "
+                  f"{extra} over the undisturbed run")
+        else:
+            check_end(check, tag, regs, ROLLED | H.SBD_IRQ_SKIPPED, {"obs": 1},
+                      skipped=1 << BEFORE_CHAIN)
+            begin = capture_start(check, tag, group, BEFORE_CHAIN, steps["verify_before"])
+            want = ref["before"]["capture"]
+            check(f"{tag}/try_in_buffer", begin is not None and abs(begin - want) <= POLL,
+                  f"capture from cycle {begin}, about {want} expected")
+            check_unsteady(check, tag, group, BEFORE_CHAIN)
         check(f"{tag}/shadow_dropped", act_after_rollback(regs["act_status"]),
               f"ACT_STATUS {regs['act_status']:x}")
         check_coefficients(check, tag, group, wrong)
@@ -336,6 +371,12 @@ def disturbance_case(kind, side):
                            centred)
             failed = run(binary, name, found["reference"], burst, position)
             failures += [f"{position}:{failure}" for failure in failed]
+        if side == "before":
+            # The middle one again as the only try, which the buffers then keep for the model
+            burst = placed(found["reference"], side, position_sample(POSITIONS["middle"]), cycles,
+                           gain_db, centred)
+            failed = before_run(binary, name, found["reference"], burst, "last_try", tries=1)
+            failures += [f"last_try:{failure}" for failure in failed]
         return failures
     return case
 
@@ -346,7 +387,10 @@ def short_dropout_case(binary, name):
         return failures or ["calibration"]
     burst = placed(found["reference"], "before", SHORT_AT, SHORT_DROPOUT,
                    DISTURBANCES["dropout"][0], centred=True)
-    return failures + before_run(binary, name, found["reference"], burst, "short")
+    for tag, tries in (("short", TRIES), ("short_last_try", 1)):
+        failed = before_run(binary, name, found["reference"], burst, tag, tries)
+        failures += [f"{tag}:{failure}" for failure in failed]
+    return failures
 
 
 def at_once_case(binary, name):
