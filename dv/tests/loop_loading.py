@@ -13,7 +13,6 @@ import loop_settings as ls
 from cases_header import load_header
 from loop_irq import wait_step
 
-sm = loop.sm
 am = lc.am
 H = load_header()
 MAX32 = 0xFFFFFFFF
@@ -22,8 +21,7 @@ CHAIN = 0
 SEED = 120
 # Four stimulus periods between the starts, so every run captures the same beats
 SPACING = 4 * loop.PERIOD
-# The first solve takes at most 7,000 cycles of solve (adaptation description,
-# section Iteration), so a write this far in lands in the refinement
+# The first solve has a budget of 7,000 cycles, so a write this far in lands in the refinement
 REFINE_AT = 10_000
 # Cycles from the write to the end of solve that show the write landed inside it
 SOLVE_LEFT = 1000
@@ -36,9 +34,8 @@ LOADINGS = {
 PHASES = ("solve", "refine")
 
 
-def solution_reads(script, tag, accumulators=True):
-    if accumulators:
-        lc.read_memory(script, CHAIN, H.SBD_MEM_ACC, 6 * lc.ACC_ITEMS, tag)
+def solution_reads(script, tag):
+    lc.read_memory(script, CHAIN, H.SBD_MEM_ACC, 6 * lc.ACC_ITEMS, tag)
     lc.read_memory(script, CHAIN, H.SBD_MEM_SOLUTION, 2 * lc.SOLUTION_ITEMS, tag)
 
 
