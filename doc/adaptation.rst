@@ -688,8 +688,8 @@ model, the true error of the new tables differs from that of the old ones by
 the verify step keeps them. With the reset margin, the model rolled back 1 of
 240 iterations after convergence (``python3 dv/tests/loop_verify.py
 --follow``). Note that the model uses the float64 solution of the loaded
-system, which is the solution that the refinement converges to at the reset
-refined loading. It reaches the same ACLR as the bench (about -46 dBc).
+system instead of the refined one. It reaches the same ACLR as the bench
+(about -46 dBc).
 
 With the refined loading at zero, the refinement converges to the unloaded
 solution instead. In ``verify_refined_tables`` (six single iterations on
