@@ -159,6 +159,7 @@ PNR_UNIT.act_output      = sbd_act_output
 PNR_UNIT.top_glue        = sbd_top_glue
 PNR_UNIT.corr_control    = sbd_corr_control
 PNR_UNIT.corr_z_term     = sbd_corr_z_term
+PNR_UNIT.corr_steady     = sbd_corr_steady
 PNR_UNIT.capture_ctrl    = sbd_capture_ctrl
 PNR_UNIT.capture_rules   = sbd_capture_rules
 PNR_UNIT.engine_select   = sbd_engine_select
@@ -171,7 +172,7 @@ PNR_ALL = cordic sequencer solver_ctrl solver_mac corr_lane engine_regs corr_rea
           corr_operands corr_rotate pass_core pass_scale pass_mul pass_sum refine_ctrl solver_cache \
           cfr_search_ctrl cfr_alloc cfr_cancel_ctrl chain_input \
           act_bank act_history act_output top_glue \
-          corr_control corr_z_term \
+          corr_control corr_z_term corr_steady \
           capture_ctrl capture_rules engine_select solver_route
 # Units with many ports per cell need a larger die to fit their pins
 PNR_UTIL.engine_regs     = 30
