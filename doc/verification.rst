@@ -1204,9 +1204,11 @@ In every one the coefficients are unchanged and the DAC output matches the
 tables in use once bypass is clear. The four cases pass on the present RTL.
 
 One of the guard cases fails on the present RTL and is listed as a known
-failure. ``guard_feedback_step`` shows that the verify rule can keep bad
-tables when a feedback step inflates ``E_old``. Nothing in the adaptation
-description prevents it, so it stays a known limitation.
+failure. ``guard_feedback_step`` puts a -10 dB feedback step inside the
+verify capture before the commit of tables 3.1 times worse. The steadiness
+check now discards that try and the tables roll back, but the case still
+wants no discards, while the interface specification counts every unsteady
+try in ``DISCARD_OBS``.
 
 Stop cases
 ----------
@@ -1340,6 +1342,52 @@ wait of generate is left after the cycle ``P + 4`` in which the commit flag
 clears. The rollback after a stop in the verify-after hold-off runs in the
 decide step, with the old bank back about ``C + 107`` and busy clear about
 ``C + 109`` at a ``COMMIT_LEAD`` of 100.
+
+Steadiness and loading cases
+----------------------------
+
+``dv/tests/loop_steady.py`` checks the steadiness rule of the verify
+captures, and ``dv/tests/loop_loading.py`` the solver loadings and the
+readback after a pivot failure. Each case is its own ``run.py`` suite
+(``loop_`` and the case name). Every steadiness case first runs the same
+iteration undisturbed to find where its verify captures fall. Expected
+outcomes come from the outcome table of the interface specification, and
+where a capture is read back the adaptation model recomputes its segment
+test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``steady_step_1db_*``, ``steady_step_10db_*``, ``steady_dropout_*``
+     - a -1 dB or -10 dB gain step, or a dropout of 100 beats, at 1/8, 1/2
+       or 7/8 of the window, before or after the commit. Before the commit
+       the try is discarded (``DISCARD_OBS`` counts it), the retry follows
+       after the hold-off and the 3.1 times worse tables roll back. After the
+       commit the iteration rolls back at once without a retry, and the
+       disturbed capture is still in the buffers and unsteady in the model
+   * - ``steady_dropout_short``
+     - a dropout of 20 beats inside one segment is caught as well
+   * - ``steady_after_at_once``
+     - the -10 dB step in the middle of the verify after the commit, as a
+       case of its own
+   * - ``steady_all_tries``
+     - with ``STEADY_RHO`` at 1 every try is unsteady: three discards, then
+       ``SKIPPED``, ``ROLLBACK`` and ``ITER_DONE``, and the same capture is
+       steady at the reset threshold
+   * - ``steady_worse_2x``, ``steady_worse_3x``
+     - tables written by software that the model finds 2 and 3 times worse,
+       on chain 0 and on the chain with index shift 1, roll back through the
+       compare
+   * - ``loading_*``, ``refined_loading_*``
+     - ``LOADING`` and ``REFINED_LOADING`` written 4 cycles into solve and
+       inside the refinement leave the running iteration bit-exact with an
+       untouched run, and the next iteration follows the model with the new
+       values
+   * - ``solution_pivot_zero``
+     - every ``dc`` and ``x0`` word reads zero after a pivot failure that
+       follows a normal solve
 
 Random soak
 -----------
