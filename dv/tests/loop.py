@@ -37,6 +37,7 @@ SEEDS = (3, 4, 5, 6)
 BASELINE_TOLERANCE_DB = 0.5
 ACLR_TARGET_DBC = -45.0
 ITERATIONS_PER_CHAIN = 8
+TARGET_ITERATIONS = 4
 CONVERGED_FROM = 4 * CHAINS
 ROLLBACKS_ALLOWED = 1
 ITER_BUDGET = 250_000
@@ -236,6 +237,13 @@ def identity_coefficients(script, chain):
         script.write(REG_MEM_DATA, 0)
 
 
+def stop_and_dump(script):
+    script.write(REG_SEQ_CMD, SEQ_STOP)
+    script.wait(REG_SEQ_STATUS, SEQ_BUSY, 0, STOP_TIMEOUT)
+    script.at(script.cycle + 2 * sm.DP_LAT)
+    script.dump(PERIOD)
+
+
 def adapt_script():
     script = Script()
     setup_chains(script)
@@ -262,17 +270,20 @@ def adapt_script():
     script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
     script.write(REG_SEQ_CTRL, SEQ_CONTINUOUS | (0xF << 8))
     script.write(REG_SEQ_CMD, SEQ_START)
-    for _ in range(ITERATIONS_PER_CHAIN * CHAINS):
+    for index in range(ITERATIONS_PER_CHAIN * CHAINS):
+        # The ACLR target is judged after four iterations of each chain, so the
+        # loop stops there for a dump and then goes on
+        if index == TARGET_ITERATIONS * CHAINS:
+            stop_and_dump(script)
+            script.write(sm.REG_IRQ_STATUS, 0xFFFFFFFF)
+            script.write(REG_SEQ_CMD, SEQ_START)
         script.wait(sm.REG_IRQ_STATUS, IRQ_ENGINE, 0, ITER_TIMEOUT, not_equal=True)
         for addr in (sm.REG_IRQ_STATUS, REG_SEQ_STATUS, REG_ITER_CYCLES, REG_UNREFINED_ERR,
                      REG_ALIGN_DELAY, REG_GAIN_I, REG_GAIN_Q):
             script.read(addr)
         script.write(sm.REG_IRQ_STATUS, IRQ_ENGINE)
 
-    script.write(REG_SEQ_CMD, SEQ_STOP)
-    script.wait(REG_SEQ_STATUS, SEQ_BUSY, 0, STOP_TIMEOUT)
-    script.at(script.cycle + 2 * sm.DP_LAT)
-    script.dump(PERIOD)
+    stop_and_dump(script)
     for addr in REG_DISCARD:
         script.read(addr)
     closing_reads(script)
@@ -602,14 +613,16 @@ def check_adapt(folder, stims, check):
     print(f"  discards TDD/OBS/CLIP/LOWPWR: {discards}")
 
     windows = read_dumps(folder)
-    check("dump_window", len(windows) == 1 and windows[0]["complete"])
-    if not windows or not windows[0]["complete"]:
+    complete = len(windows) == 2 and all(window["complete"] for window in windows)
+    check("dump_windows", complete, f"{len(windows)} windows")
+    if not complete:
         return
-    for chain in range(CHAINS):
-        result = window_aclr(windows[0], chain)
-        for side in ("lower_dbc", "upper_dbc"):
-            check(f"chain{chain}/{side}", result[side] <= ACLR_TARGET_DBC,
-                  f"{result[side]:.2f} dBc after {ITERATIONS_PER_CHAIN} iterations")
+    for window, count in zip(windows, (TARGET_ITERATIONS, ITERATIONS_PER_CHAIN)):
+        for chain in range(CHAINS):
+            result = window_aclr(window, chain)
+            for side in ("lower_dbc", "upper_dbc"):
+                check(f"chain{chain}/{side}_{count}", result[side] <= ACLR_TARGET_DBC,
+                      f"{result[side]:.2f} dBc after {count} iterations")
 
 
 CHECKERS = {"baseline": check_baseline, "adapt": check_adapt}
