@@ -378,7 +378,8 @@ SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_control.py", "--o
                             "control_reset_commit")})
 SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_corners.py", "--only", name]
                for name in ("corner_singular", "corner_feedback", "corner_delay_255",
-                            "corner_tdd_capture", "corner_rule_edges", "corner_verify_discard")})
+                            "corner_tdd_capture", "corner_rule_edges", "corner_verify_discard",
+                            "corner_delay_256", "corner_delay_257")})
 
 # Each stop case is a suite of its own, so one can be listed as a known failure alone
 SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_stops.py", "--only", name]
