@@ -1,12 +1,18 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and
-reported faults they could show. A second reading of the plan later added
-the last four rows. Each row gives the failing case, its severity, the fix
-now in the specification, and the test or run that covers it. Test names are
-the case names of ``make test``.
+The plan was reviewed before design work by three reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported faults they could show. A second reading of the plan added the
+four rows after the CFR main path. The rows from the unloaded refinement on
+came later. Those on the solver target, the single loading, the loading
+writes, the feedback step, the retry after the commit and the verify margin
+come from a review of the adaptation changes (loaded refinement, verify
+margin and steadiness) by one reviewer who had the requirements and the
+changed plan. The others come from the closed-loop bench, the model and
+synthesis. Each row gives the failing case, its severity, the fix now in the
+specification or the reason for none, and the test or run that covers it.
+Test names are the case names of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -110,67 +116,118 @@ the case names of ``make test``.
      - ``COMMIT`` swaps at a named point, and bypass cannot be cleared before
        a loaded bank is active.
      - ``dir_bank_swap``, ``dir_bypass_switch`` and ``commit_during_capture``.
-   * - The refinement converged to the unloaded least-squares solution, which
-       is very large along the near-null directions of a real Gram matrix.
-       After convergence coefficient parts reached the 18-bit limit, and 7 of
-       the 12 later iterations of ``loop_adapt`` rolled back.
+   * - Refinement of the unloaded Gram matrix converged to its least-squares
+       solution, which is very large along the near-null directions of a
+       real capture (condition number about 2e9 unscaled on the bench PA).
+       Once the loop had converged, coefficient parts reached the 18-bit
+       limit, and 7 of the 12 later iterations of ``loop_adapt`` rolled back.
      - Target missed
-     - The refinement solves ``(A + lambda_r·S^-2)·dc = b`` with the new
-       register ``REFINED_LOADING``, whose reset value equals that of
-       ``LOADING``. Zero refines ``A`` alone.
-     - ``loop_adapt`` (eight iterations per chain, ``kept_after_convergence``
-       with at most one rollback per chain after the fourth), and
-       ``unit_solver`` at the reset refined loading.
+     - The refinement solves the loaded system ``(A + lambda_r·S^-2)·dc = b``
+       of the adaptation description (section Refinement), with
+       ``lambda_r`` from the new register ``REFINED_LOADING``. Its reset
+       value is 2, equal to that of ``LOADING``, so the factor approximates
+       the very system that the refinement solves. In the loop model any
+       value from 1 to 16 keeps the converged iterations and zero keeps none.
+       Zero refines ``A`` alone.
+     - ``loop_adapt`` (``kept_after_convergence``, at most one rollback per
+       chain after the fourth iteration). ``loop_adapt`` is a known failure
+       for a pivot failure of the factor at the reset ``LOADING``, which
+       this fix does not touch.
+   * - Judging the solver target against the loaded solution would rewrite
+       the target. The loaded solution lies -27 dB from the float64
+       least-squares solution at condition number 1e4 and -2.4 dB at 1e6,
+       where the requirement asks -60 dB.
+     - Target rewritten
+     - The -60 dB target is measured at a ``REFINED_LOADING`` of zero
+       against the float64 solution of ``A·x = b``. The error at the reset
+       refined loading, against the float64 solution of the loaded system,
+       is reported beside it.
+     - ``unit_solver`` (condition numbers 1e2, 1e4 and 1e6 at both refined
+       loadings, the target judged at zero).
    * - One loading in unscaled coordinates loads columns whose powers lie up
-       to 64 times apart very unevenly, and missed -60 dB in 21 of 40
-       matrices at condition number 1e6.
+       to 64 times apart (diagonals of 2^40 and 2^34) very unevenly, and
+       missed -60 dB in 21 of 40 matrices at condition number 1e6 in the
+       review model.
      - Target missed
-     - The loading is applied in the column-scaled coordinates of the
-       factor. Each correlator result gets 15 more fraction bits and the term
-       ``REFINED_LOADING·V_i·2^(2·h_i)``, so the loaded products stay exact.
-     - ``unit_solver``: every loaded correlator result against the model bit
-       for bit, and -60 dB at 1e6 at zero refined loading.
+     - The loading term is ``lambda_r·S^-2``, where ``S`` holds the column
+       scales ``2^-h_i`` of the factor, so every column is loaded as
+       ``LOADING`` loads it in the scaled coordinates of the factor. The
+       refinement keeps its vectors unscaled and adds the term exactly. Each
+       correlator result gets 15 more fraction bits and
+       ``REFINED_LOADING·V_i·2^(2·h_i)``. This is the same system as
+       shifting ``p`` by the column shifts and loading every column alike,
+       which the review proposed.
+     - ``unit_solver`` (every loaded correlator result bit for bit against
+       the model). Its refined error at the reset refined loading is only
+       required to be no worse than the first solve.
    * - A write to ``LOADING`` or ``REFINED_LOADING`` during solve or refine
        would load the factor and the refinement differently within one
        solve.
      - Target missed
      - Both loadings are taken with the column shifts in the first cycle of
        solve and held until it ends.
-     - ``settings_solve`` for ``LOADING``, and the closed-loop loading
-       cases (``loop_loading``) for both registers.
-   * - The solver's solution read port was combinational (a 24-way select, a
-       shift and a saturation), the solver's worst path before placement, and
-       after a pivot failure the ``dc`` items held partial substitutions.
+     - ``settings_solve`` for ``LOADING``, and ``loading_solve``,
+       ``loading_refine``, ``refined_loading_solve`` and
+       ``refined_loading_refine``, each against an untouched run bit for bit.
+   * - The vector and solution read ports of the solver were combinational.
+       The solution port (a 24-way select, a shift by the exponent and a
+       saturation) ran on into the register block and was the solver's
+       worst path before placement. After a pivot failure the ``dc`` items
+       also held partial substitutions.
      - Timing, wrong data read
-     - The port is registered and the register block addresses it a cycle
-       ahead. ``dc`` reads zero after a pivot failure, as ``x0`` does.
-     - ``unit_solver`` (``dc`` and ``x0`` zero after a pivot failure),
-       ``adapt_solution`` and the register cases of memory 6.
-   * - A gain step of the observation path inside the verify capture before
-       the commit raised ``E_old``, so tables that the model finds 3.1 times
-       worse were kept and driven to the DAC. A wider margin is no fix, as
-       at ``1 + margin = 2.4`` such tables pass 19 % of the time.
+     - The solution port is registered, and the register block addresses it
+       a cycle ahead. ``dc`` reads zero after a pivot failure, as ``x0``
+       does. The vector port stays combinational, because the operand file
+       of the correlator captures the word in the cycle it addresses it.
+       Registering it needs that capture one cycle later in
+       ``sbd_corr_operands``.
+     - ``unit_solver`` (registered readback, ``dc`` and ``x0`` zero after a
+       pivot failure), ``solution_pivot_zero``, ``adapt_solution``,
+       ``edge_mem_end`` and ``engine_refused_read``. The solver has not been
+       synthesized again since the change, so no run covers the timing.
+   * - A verify without a steadiness check keeps bad tables after a gain
+       step. A -10 dB step of the observation path inside the capture before
+       the commit raises ``E_old``, so tables that the model finds 3.1 times
+       worse are kept and driven to the DAC. A check that compares the two
+       halves of the window misses a step centred on its middle.
      - Data corruption
      - Each verify capture covers 4,096 samples, and the error pass sums
        ``g_k = conj(x)·(ỹ - x)`` and ``X_k = |x|^2`` over 16 segments of 256.
        A segment with ``|g_k| > rho·X_k`` (``STEADY_RHO``) makes the try
-       unsteady. It is retried before the commit and rolled back at once
-       after it.
-     - ``loop_guard_feedback_step``, the ``steady_*`` closed-loop cases
-       (steps of -1 dB and -10 dB and dropouts at the start, middle and end
-       of each verify capture, a short dropout, a step after the commit,
-       every try unsteady, software tables 2 and 3 times worse), and
-       ``unit_correlator`` (verdicts on either side of the threshold, exact
-       against the model).
-   * - The chain with index shift 1 needed a verify margin of 1.40 for three
-       standard deviations of its spread, which ``VERIFY_MARGIN`` cannot
-       hold, so converged tables on that chain were rolled back at random.
-     - Target missed
-     - The 4,096-sample window narrows the spread. Re-measured with the
-       loaded solution on every chain setting of the bench, three standard
-       deviations of that chain need 0.861, and the reset margin is 0.578
-       from the pooled spread.
-     - ``loop_verify`` (``--spread`` in the model), ``loop_adapt``.
+       unsteady, and an unsteady try before the commit is discarded and
+       retried (adaptation description, section Steadiness).
+     - ``loop_guard_feedback_step`` (the tables roll back, a known failure
+       for its discard count only), the ``steady_*_before`` cases (steps of
+       -1 dB and -10 dB and dropouts at 1/8, 1/2 and 7/8 of the window) and
+       ``steady_dropout_short``, and ``unit_correlator`` (verdicts on either
+       side of the threshold, exact against the model).
+   * - Retrying an unsteady capture after the commit favours the captures
+       that miss the peaks on which the new tables are bad. Tables bad only
+       on rare peak clusters were kept 13.5 % of the time with one capture
+       and 23 % with three retries.
+     - Data corruption
+     - An unsteady capture after the commit rolls the iteration back at once.
+       Retries stay for the capture before the commit.
+     - ``steady_after_at_once`` and the ``steady_*_after`` cases, in which
+       the disturbed try stays in the buffers and no retry follows.
+   * - A margin wide enough for the spread of the verify error keeps bad
+       tables. With the 2,048-sample window, three standard deviations of
+       the chain with index shift 1 needed ``1 + margin = 2.4``, at which
+       tables 3.1 times worse pass 19 % of the time and tables twice as bad
+       73 %. With the narrower margin that ``VERIFY_MARGIN`` can hold,
+       converged tables on that chain were rolled back at random.
+     - Data corruption
+     - The margin stays below 1 and the spread is narrowed instead, by the
+       4,096-sample window (adaptation description, section Verify margin).
+       The reset margin of 0.578 is three pooled standard deviations. In the
+       model, tables three times worse then pass in none of the pairs on
+       chains 0 to 2 and in 0.10 % on the chain with index shift 1, and
+       unchanged tables on that chain fail in 1.42 %.
+     - ``python3 dv/tests/loop_verify.py --spread`` (the model, every chain
+       setting of the bench), ``steady_worse_2x`` and ``steady_worse_3x``
+       (software tables 2 and 3 times worse roll back through the compare on
+       chain 0 and on the chain with index shift 1), ``settings_margin`` and
+       ``loop_adapt``.
    * - A steadiness threshold set from the spread at convergence alone
        (below 0.005) discards every verify capture of the identity tables,
        whose PA compression moves ``|g_k|/X_k`` up to 0.04, so a chain would
@@ -179,5 +236,6 @@ the case names of ``make test``.
      - The reset threshold is 1.25 times the largest value on identity
        tables, 0.0498, which a step of -1 dB in the middle of the window
        still exceeds. Software can lower it once the loop has converged.
-     - ``loop_verify`` (``--spread``, false discards on identity and
-       converged tables), ``loop_adapt`` from identity tables.
+     - ``python3 dv/tests/loop_verify.py --spread`` (no false discard in
+       4,000 captures of identity tables and 40,000 of converged ones), and
+       ``loop_adapt`` from identity tables.
