@@ -659,3 +659,14 @@ solver instead of running on into the register block, where they were the
 solver's longest path before placement. A solve that ends with a pivot
 failure leaves the vector file with partial substitutions, so both ``dc``
 and ``x0`` read as zero until the next solve.
+
+The vector port, through which the correlator reads the vector of each
+refinement request (``x0`` for the residual and the direction ``p`` for the
+product), is still a combinational 24-way select. The operand file of the
+correlator captures the word in the same cycle that it drives the address,
+so registering the port needs that capture one cycle later in
+``sbd_corr_operands``. The solver has not been synthesized as a whole since
+the solution port was registered. The path from the vector port into the
+operand file crosses two layout units (``pass_core`` and ``corr_operands``),
+each timed alone at a reduced size against the port budget of the layout
+SDC, so the whole path has not been timed yet.
