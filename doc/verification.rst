@@ -272,13 +272,31 @@ Unit testbenches
 ----------------
 
 The hardest units have their own testbenches, each compared with the
-adaptation model: ``dv/unit/tablegen`` (every shift, clamps, repeated taps),
-``dv/unit/capture`` (buffers, discard reasons, delay search, fraction, fit,
-gains just above and below the bound of the gain check, reader),
-``dv/unit/correlator`` (exact sums for two lane rotations, product
-modes) and ``dv/unit/solver`` (first solve against SciPy, pivot failure,
-damped update, every loaded correlator result of the refinement bit for
-bit, refined errors at zero and at the reset refined loading).
+adaptation model and each a suite of ``make test``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - What it shows
+   * - ``unit_tablegen``
+     - every shift, clamps, repeated taps
+   * - ``unit_capture``
+     - buffers, discard reasons, delay search, fraction, fit, gains just
+       above and below the bound of the gain check, reader
+   * - ``unit_correlator``
+     - exact sums for two lane rotations, product modes, and the verify sums
+       with the steadiness verdict, with the threshold one step either side
+       of the largest segment ratio
+   * - ``unit_solver``
+     - first solve against SciPy, pivot failure with ``dc`` and ``x0`` read
+       as zero, damped update, every loaded correlator result of the
+       refinement bit for bit, and the -60 dB target at a ``REFINED_LOADING``
+       of zero. At the reset refined loading the refined error is printed
+       and only required to be no worse than that of the first solve. The
+       refinement step length is the known failing check ``step_budget``
+
+``unit_capture_edges`` is described with the capture window edges below.
 
 Adaptation cases
 ----------------
@@ -296,15 +314,20 @@ The cases after ``loop_adapt`` form the suite ``adapt_checks``
    * - ``loop_baseline``
      - the PA and receiver models reproduce the NumPy baseline
    * - ``loop_adapt``
-     - eight iterations per chain in continuous mode, one chain initialised
-       by command and one with index shift 1, ACLR against the target, and at
-       most one rollback per chain after the fourth iteration
-       (``kept_after_convergence``)
+     - eight iterations per chain in continuous mode from identity tables,
+       one chain initialised by command and one with index shift 1. Every
+       iteration must end without a skip or a failure and within the
+       iteration budget, the ACLR is judged against the target after four
+       and after eight iterations of every chain, and at most one rollback
+       per chain is allowed after the fourth (``kept_after_convergence``).
+       A known failure, for one pivot failure at the reset ``LOADING``
    * - ``adapt_accumulators``
      - capture buffers, alignment and accumulators read back and matched
        bit for bit, two lane rotations identical
    * - ``adapt_solution``
-     - first solve and refinement against SciPy, pending coefficients exact
+     - first solve against SciPy, refinement at a ``REFINED_LOADING`` of
+       zero to -60 dB of the unloaded solution where the capture's
+       condition number is 1e6 or less, pending coefficients exact
    * - ``adapt_time``
      - cycles of one iteration with refinement on
    * - ``adapt_tap_sets``
@@ -354,8 +377,10 @@ document "Formal proofs", section Reductions and assumptions.
 Loop control cases
 ------------------
 
-The suite ``loop_control`` (``dv/tests/loop_control.py``) runs these cases on
-the closed-loop bench with the receiver noise off. They use chain 0 with near-
+``dv/tests/loop_control.py`` holds these cases, each run as a suite of its
+own (``loop_`` and the case name, and ``loop_stop_decide`` for
+``control_stop_decide``), on the closed-loop bench with the receiver noise
+off. They use chain 0 with near-
 identity coefficients whose tables are loaded in both banks. A stop is written
 at most 18 cycles after its step begins, and the shortest step (decide) lasts
 about 200 cycles, so every stop lands in the step it names. Each case reads
@@ -378,8 +403,7 @@ of a dump with the actuator model of the tables of the old coefficients.
        the old tables. ``ITER_CYCLES`` stays zero
    * - ``control_stop_decide``
      - a stop in decide, which comes after the commit, rolls it back as well,
-       with ``ROLLBACK`` and ``ITER_DONE`` and a new ``ITER_CYCLES`` (run as
-       the suite ``loop_stop_decide``)
+       with ``ROLLBACK`` and ``ITER_DONE`` and a new ``ITER_CYCLES``
    * - ``control_mask_mode``
      - a mask change during the capture of one chain applies at the next
        selection, and idle mode written during an iteration lets it finish and
@@ -398,7 +422,8 @@ of a dump with the actuator model of the tables of the old coefficients.
        raises the verify error (which the NumPy PA model confirms first), so
        the iteration rolls back, and the DAC output before and after matches
        the model
-   * - ``control_reset_capture``, ``_correlate``, ``_commit``
+   * - ``control_reset_capture``, ``control_reset_correlate``,
+       ``control_reset_commit``
      - a reset in that step, with a read set up in the first cycle after it, returns
        the registers and the beat counter to their reset values, and every
        chain then passes its input through
@@ -406,7 +431,8 @@ of a dump with the actuator model of the tables of the old coefficients.
 Verify margin and rollback
 --------------------------
 
-``dv/tests/loop_verify.py`` runs three closed-loop cases. The first two set
+The suite ``loop_verify`` (``dv/tests/loop_verify.py``) runs three
+closed-loop cases. The first two set
 ``MU`` to zero, so the engine writes exactly the tables of the coefficients
 that software wrote, and compare the rollback, the active bank, the current,
 previous and pending coefficients, the verify sums and the DAC output with
@@ -424,9 +450,11 @@ the adaptation model.
    * - ``verify_wrong_table``
      - coefficients written with Q negated, which are rolled back
    * - ``verify_refined_tables``
-     - six single iterations on chain 0 at the reset settings, where every
-       rollback must be justified by a model error of the new tables above
-       that of the old ones by more than the margin
+     - six single iterations on chain 0 at the reset settings. Every
+       iteration must end without a failure, the current coefficients must
+       follow the decision, and every rollback must be justified by a model
+       error of the new tables above that of the old ones by more than the
+       margin. How many iterations are kept is printed, not judged
 
 Registers, interrupts and reset
 -------------------------------
@@ -532,9 +560,11 @@ Every register with a reset value is read back, and a stream window checks
 that nothing from before the reset reaches ``m_dac_data`` and that the
 bypassed stream is the input 148 cycles on.
 
-The stream cases run with ``python3 dv/tests/run.py --only NAME``, and the
-closed-loop ones with ``python3 dv/tests/loop_irq.py``,
-``python3 dv/tests/loop_reset.py`` and ``python3 dv/tests/loop_access.py``. A
+The stream cases run with ``python3 dv/tests/run.py --only NAME``. The
+closed-loop ones are the suites ``loop_irq`` (the three ``irq_`` cases),
+``loop_reset`` (``reset_sequencer``), ``loop_access``
+(``engine_access_rules``) and ``loop_refused_read``
+(``engine_refused_read``). A
 plain access phase inside reset is a testbench error. Writes in reset are
 driven by the ``WRST`` command of the testbench in ``dir_apb_in_reset``, and a
 setup phase in the last reset cycle by ``edge_setup_in_reset`` below.
@@ -921,8 +951,8 @@ Adaptation corner cases
 -----------------------
 
 ``dv/tests/loop_corners.py`` runs the corner cases of the adaptation engine
-in the closed-loop bench. Each case writes its own stimulus files and
-receiver plusargs, reads back the engine state and compares it with the
+in the closed-loop bench, each as a suite of its own (``loop_`` and the case
+name). Each case writes its own stimulus files and receiver plusargs, reads back the engine state and compares it with the
 adaptation model and with the rules of the adaptation description. The
 engine interrupt sources are enabled, and every ``IRQ_STATUS`` read is also
 matched against the ``irq`` pin.
@@ -1349,8 +1379,8 @@ Steadiness and loading cases
 ``dv/tests/loop_steady.py`` checks the steadiness rule of the verify
 captures, and ``dv/tests/loop_loading.py`` the solver loadings and the
 readback after a pivot failure. Each case is its own ``run.py`` suite
-(``loop_`` and the case name). Every steadiness case first runs the same
-iteration undisturbed to find where its verify captures fall. Expected
+(``loop_`` and the case name). Every case that disturbs the feedback first
+runs the same iteration undisturbed to find where its verify captures fall. Expected
 outcomes come from the outcome table of the interface specification, and
 where a capture is read back the adaptation model recomputes its segment
 test.
@@ -1364,11 +1394,15 @@ test.
      - a -1 dB or -10 dB gain step, or a dropout of 100 beats, at 1/8, 1/2
        or 7/8 of the window, before or after the commit. Before the commit
        the try is discarded (``DISCARD_OBS`` counts it), the retry follows
-       after the hold-off and the 3.1 times worse tables roll back. After the
-       commit the iteration rolls back at once without a retry, and the
-       disturbed capture is still in the buffers and unsteady in the model
+       after the hold-off and the 3.1 times worse tables roll back. The
+       middle position runs once more as the only try, which skips the chain
+       with the disturbed try in the buffers and unsteady in the model.
+       After the commit the iteration rolls back at once without a retry,
+       and the disturbed capture is still in the buffers and unsteady in the
+       model
    * - ``steady_dropout_short``
-     - a dropout of 20 beats inside one segment is caught as well
+     - a dropout of 20 beats inside one segment is caught as well, with
+       three tries and as the only try
    * - ``steady_after_at_once``
      - the -10 dB step in the middle of the verify after the commit, as a
        case of its own
@@ -1381,10 +1415,13 @@ test.
        on chain 0 and on the chain with index shift 1, roll back through the
        compare
    * - ``loading_*``, ``refined_loading_*``
-     - ``LOADING`` and ``REFINED_LOADING`` written 4 cycles into solve and
-       inside the refinement leave the running iteration bit-exact with an
-       untouched run, and the next iteration follows the model with the new
-       values
+     - ``LOADING`` (200 to 24) and ``REFINED_LOADING`` (2 to 16), written as
+       soon as a poll reads solve and 10,000 cycles into solve, inside the
+       refinement. The written run gives ``x0`` and ``dc`` bit for bit equal
+       to an untouched run of the same capture. In the next run the item
+       that the register governs (``x0`` or ``dc``) lies at least four times
+       closer to the model solution with the new value than with the old,
+       and ``x0`` is also within ``kappa·2^-15`` of it
    * - ``solution_pivot_zero``
      - every ``dc`` and ``x0`` word reads zero after a pivot failure that
        follows a normal solve
