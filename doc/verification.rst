@@ -914,9 +914,12 @@ counter are read in turn, each is seen every four cycles.
        ``ROLLBACK`` are visible in the first cycle that reads busy clear
    * - ``settings_margin``
      - current coefficients with a linear term on data tap 1 that the tables
-       in use lack, ``MU`` at zero and the receiver noise at -20 dBFS. The
-       NumPy loop model (``loop_verify.py``) puts the ratio of the verify
-       errors between 1.16 and 1.89 for any pair of windows. ``VERIFY_MARGIN``
+       in use lack, ``MU`` at zero, the receiver noise at -20 dBFS and
+       ``STEADY_RHO`` at zero, because that noise alone makes the captures
+       unsteady at the reset threshold. The NumPy loop model
+       (``loop_verify.py``) puts the ratio of the verify errors between 1.16
+       and 1.89 for any pair of windows, a figure the case does not check
+       again. ``VERIFY_MARGIN``
        of 0 written in verify after over 0xFFFF rolls the tables back, and
        0xFFFF written over 0 keeps them. 0xFFFF written over 0 at least 35
        cycles into decide, after the last read, still rolls back
@@ -1080,7 +1083,7 @@ The bench also checks ``m_obs_sel`` at zero in every reset cycle.
 
 The suite ``unit_capture_edges`` (``dv/unit/capture/run.py --edges``) adds
 the same rules to the unit bench: TDD and observation gaps in the first and
-last beat (and the last beat of a 776-beat capture), a rail on the last
+last beat (and the last beat of a 1,454-beat verify capture), a rail on the last
 sample with ``CLIP_MAX`` at 0 and 1, rails on Q at both ends of the scale, a
 sample with I and Q both at a rail counted once, and delays of -1, -0.3,
 0.05, 255.5 and 256.3 samples judged by the adaptation model.
@@ -1172,7 +1175,7 @@ otherwise. The whole set takes about five minutes of simulation.
    * - ``guard_verify_power_edge``
      - a tone at a quarter of the sample rate gives the verify capture
        before the commit a constant ``|x|^2``. The capture is kept with
-       ``LOW_POWER`` at its rule value (776 beats, sum shifted right by 11)
+       ``LOW_POWER`` at its rule value (1,454 beats, sum shifted right by 12)
        and discarded one above it, which with one try ends in ``ROLLBACK``,
        ``ITER_DONE`` and ``SKIPPED``
    * - ``guard_empty_mask``
@@ -1215,12 +1218,12 @@ about half a minute.
    * - Case
      - What it shows
    * - ``bypass_edge_set_last``
-     - bypass set at ``N0 + 774``, so only the last captured beat is
+     - bypass set at ``N0 + 1452``, so only the last captured beat is
        bypassed. The capture is discarded under the TDD reason, and with one
        try the iteration ends in ``ITER_DONE``, ``ROLLBACK`` and ``SKIPPED``
        with the shadow bank not loaded (``ACT_STATUS`` 0x9)
    * - ``bypass_edge_set_after``
-     - bypass set at ``N0 + 775``, one cycle later. No captured beat is
+     - bypass set at ``N0 + 1453``, one cycle later. No captured beat is
        bypassed, the capture is judged and the engine reaches commit with no
        discard
    * - ``bypass_edge_clear_first``
