@@ -385,8 +385,9 @@ def solve_reference(A, b, loading):
     return s * scipy.linalg.solve(M, s * np.asarray(b, complex), assume_a="her")
 
 
-# REFINED_LOADING after reset, in the steps of LOADING
-RST_REFINED_LOADING = 2
+# LOADING and REFINED_LOADING after reset, in mantissa steps of 2^-15
+RST_LOADING = 2
+RST_REFINED_LOADING = RST_LOADING
 
 # Loaded products carry 15 more fraction bits than the correlator result
 LOADED_FRAC = 15
@@ -458,6 +459,144 @@ class GaussianInt(tuple):
 
 def _scale_int(value, factor):
     return GaussianInt(value[0] * factor, value[1] * factor)
+
+
+# Eighteen-bit factor
+
+MANT_MAX = (1 << 17) - 1
+MANT_MIN = -(1 << 17)
+RSQRT_FRAC = 22
+RSQRT_SEED_INDEX_W = 7
+RSQRT_SEED_FRAC = 12
+RECIP_DROP = 7
+PIVOT_STEP = 1 << 15
+
+
+def _rsqrt_seeds():
+    size = 1 << RSQRT_SEED_INDEX_W
+    seeds = {}
+    for index in range(size // 4, size):
+        low, high = math.sqrt(index / size), math.sqrt((index + 1) / size)
+        seeds[index] = math.floor(2.0 / (low + high) * 2 ** RSQRT_SEED_FRAC + 0.5)
+    return seeds
+
+
+RSQRT_SEEDS = _rsqrt_seeds()
+
+
+def rsqrt(x):
+    """Mantissa y (Q2.22) and exponent e with y 2^-(22 + e) just below 1/sqrt(x), x below 2^34.
+
+    Two Newton steps from the seed with the truncations of the pipeline, the
+    last one with its constant 3 lowered by 8 LSB.
+    """
+    x = int(x)
+    if x <= 0:
+        return 0, 0
+    pair = (x.bit_length() - 1) // 2
+    normalised = (x << (32 - 2 * pair)) & ((1 << 34) - 1)
+    mantissa = normalised >> 10
+    y = RSQRT_SEEDS[mantissa >> 17] << (RSQRT_FRAC - RSQRT_SEED_FRAC)
+    for three in (3 << RSQRT_FRAC, (3 << RSQRT_FRAC) - 8):
+        square = (y * y >> RSQRT_FRAC) & ((1 << 25) - 1)
+        scaled = (mantissa * square >> 24) & ((1 << 25) - 1)
+        factor = (three - scaled) & ((1 << 24) - 1)
+        y = (y * factor >> (RSQRT_FRAC + 1)) & ((1 << 24) - 1)
+    return y, pair + 1
+
+
+def loaded_mantissas(A, loading):
+    """Q2.15 mantissas of S A S with the diagonal loaded, as the load unit writes them.
+
+    Returns a dict (row, column) -> (I, Q) of the upper triangle, or None when
+    a diagonal entry is not positive.
+    """
+    diag = np.real(np.diag(A))
+    if np.any(diag <= 0):
+        return None
+    shifts = column_shifts(A)
+    size = len(shifts)
+    mantissas = {}
+    for row in range(size):
+        for col in range(row, size):
+            steer = int(shifts[row] + shifts[col])
+            value = complex(A[row, col])
+            pair = []
+            for part in (value.real, value.imag):
+                wide = min(max((int(part) << 16) >> steer, -(1 << 18)), (1 << 18) - 1)
+                pair.append(min(max((wide + 1) >> 1, MANT_MIN), MANT_MAX))
+            if row == col:
+                pair = [min(pair[0] + int(loading), MANT_MAX), 0]
+            mantissas[row, col] = tuple(pair)
+    return mantissas
+
+
+def _clamp_mantissa(value):
+    return min(max(value, MANT_MIN), MANT_MAX)
+
+
+def factor(mantissas, size=COLUMNS):
+    """Eighteen-bit Cholesky factor U (A = U^H U) of the loaded mantissas, row by row.
+
+    Sums are exact in Q30. A pivot is divided out with the rounded 17-bit
+    reciprocal square root, and every entry of U is rounded to Q2.15. Returns
+    U as a dict (row, column) -> (I, Q), the pivots in Q30 and the row whose
+    pivot is not positive (None when every pivot is positive).
+    """
+    upper = {}
+    pivots = []
+    for row in range(size):
+        sums = {}
+        for col in range(row, size):
+            acc_i = mantissas[row, col][0] << 15
+            acc_q = mantissas[row, col][1] << 15
+            for k in range(row):
+                a_i, a_q = upper[k, col]
+                b_i, b_q = upper[k, row]
+                acc_i -= a_i * b_i + a_q * b_q
+                acc_q -= a_q * b_i - a_i * b_q
+            sums[col] = (acc_i, acc_q)
+        pivot = sums[row][0]
+        pivots.append(pivot)
+        if pivot <= 0:
+            return upper, pivots, row
+        y, exponent = rsqrt(pivot)
+        recip = ((y + (1 << (RECIP_DROP - 1))) & ((1 << 24) - 1)) >> RECIP_DROP
+        for col in range(row, size):
+            acc_i, acc_q = sums[col]
+            if col == row:
+                acc_q = 0
+            entry = []
+            for part in (acc_i, acc_q):
+                operand = _clamp_mantissa(part >> exponent)
+                entry.append(_clamp_mantissa((operand * recip + (1 << 14)) >> 15))
+            upper[row, col] = tuple(entry)
+    return upper, pivots, None
+
+
+def factor_margin(A, loading):
+    """Smallest pivot of the 18-bit factor in mantissa steps, and the failing row or None.
+
+    A diagonal entry of A that is not positive fails in row -1.
+    """
+    mantissas = loaded_mantissas(A, loading)
+    if mantissas is None:
+        return -math.inf, -1
+    _, pivots, failed = factor(mantissas, len(A))
+    return min(pivots) / PIVOT_STEP, failed
+
+
+def rounded_eigenvalue(A, loading):
+    """Smallest eigenvalue of the loaded 18-bit matrix in mantissa steps, in float64."""
+    mantissas = loaded_mantissas(A, loading)
+    if mantissas is None:
+        return -math.inf
+    size = len(A)
+    M = np.zeros((size, size), complex)
+    for (row, col), (re, im) in mantissas.items():
+        M[row, col] = complex(re, im)
+        M[col, row] = complex(re, -im)
+    return float(np.linalg.eigvalsh(M)[0])
 
 
 def refined_reference(A, b, refined_loading):

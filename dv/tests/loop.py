@@ -292,7 +292,7 @@ def adapt_script():
 
 CASES = {
     "baseline": dict(script=baseline_script, tdd=None),
-    "adapt": dict(script=adapt_script, tdd=None),
+    "adapt": dict(script=adapt_script, tdd=None, plusargs=("+solver_log",)),
 }
 
 
@@ -305,7 +305,8 @@ def build():
     with open(os.path.join(BUILD, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         sources = ["-f", "rtl/sbd.f"] + sorted(glob.glob("dv/checkers/*.sv", root_dir=ROOT))
-        sources += ["dv/tb/tb_pa.sv", "dv/tb/tb_orx.sv", "dv/tb/tb_loop.sv", "dv/tb/tb_irq_log.sv"]
+        sources += ["dv/tb/tb_pa.sv", "dv/tb/tb_orx.sv", "dv/tb/tb_loop.sv", "dv/tb/tb_irq_log.sv",
+                    "dv/tb/tb_solver_log.sv"]
         # Measured on one iteration of 250,000 cycles: -O1 runs ten times faster than
         # -O0 for about 100 CPU-seconds more build, and -O2 runs no faster but builds
         # five times longer. --threads 2 doubled the CPU time of the run without
@@ -632,7 +633,7 @@ def run_case(binary, name):
     case = CASES[name]
     stims = [stimulus(chain, case["tdd"]) for chain in range(CHAINS)]
     folder = write_case(name, case["script"](), stims.__getitem__)
-    verdict, elapsed = simulate(binary, folder, name)
+    verdict, elapsed = simulate(binary, folder, name, case.get("plusargs", ()))
     print(f"{name}: {verdict} ({elapsed:.0f} s)")
     check = Checks()
     check("simulation", verdict.startswith("PASS"), verdict)
