@@ -537,3 +537,53 @@ def test_pending_coefficients():
     dc = np.array([0.5 + 0.25j, -1.0, 0])
     got = am.pending_coefs(c, dc, 16384)
     assert list(got) == [16384 - 4096 - 2048j, 131071, -5 + 7j]
+
+
+# Eighteen-bit factor
+
+@pytest.mark.parametrize("x", [1, 5, 4095, 1 << 20, 12345678, 3 << 30, (1 << 34) - 1])
+def test_rsqrt_just_below(x):
+    y, exponent = am.rsqrt(x)
+    value = y * 2.0 ** -(am.RSQRT_FRAC + exponent) * math.sqrt(x)
+    assert 1 - 2.0 ** -18 < value <= 1
+
+
+def scaled_system(kappa, seed):
+    """Integer Gram-like matrix with uneven column powers."""
+    rng = np.random.default_rng(seed)
+    d = 2.0 ** -rng.integers(0, 7, am.COLUMNS)
+    M = am.cond_matrix(kappa, seed) * 2.0 ** 44
+    return am._integer_hermitian(d[:, None] * M * d[None, :], 1)
+
+
+def test_loaded_mantissas_round_the_scaled_matrix():
+    A = scaled_system(1e4, 3)
+    s = am.diagonal_scale(A)
+    want = cround((s[:, None] * A * s[None, :]) * 2.0 ** 15)
+    got = am.loaded_mantissas(A, 8)
+    for (row, col), (re, im) in got.items():
+        loading = 8 if row == col else 0
+        assert complex(re, im) == want[row, col] + loading
+
+
+@pytest.mark.parametrize("kappa", [1e2, 1e6])
+def test_factor_reproduces_the_loaded_matrix(kappa):
+    """U^H U within a few mantissa steps of the loaded matrix in every entry."""
+    mantissas = am.loaded_mantissas(scaled_system(kappa, 4), 8)
+    upper, pivots, failed = am.factor(mantissas)
+    assert failed is None and min(pivots) > 0
+    M = np.zeros((am.COLUMNS, am.COLUMNS), complex)
+    U = np.zeros_like(M)
+    for (row, col), (re, im) in mantissas.items():
+        M[row, col], M[col, row] = complex(re, im), complex(re, -im)
+    for (row, col), (re, im) in upper.items():
+        U[row, col] = complex(re, im)
+    assert np.max(np.abs(U.conj().T @ U * 2.0 ** -15 - M)) < 8
+
+
+def test_factor_fails_on_an_indefinite_matrix_and_loading_mends_it():
+    A = np.diag(np.full(am.COLUMNS, float(1 << 40))).astype(complex)
+    A[0, 1] = A[1, 0] = (1 << 40) * (1 + 2.0 ** -12)
+    assert am.factor_margin(A, 2)[1] == 1
+    assert am.rounded_eigenvalue(A, 2) < 0
+    assert am.factor_margin(A, 1 << 6)[1] is None

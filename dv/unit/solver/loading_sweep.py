@@ -205,7 +205,7 @@ def gram_sweep(path, loadings, mismatched=()):
 
 # NumPy loop model with the 18-bit factor
 
-def iterate(model, coef, start, loading):
+def iterate(model, coef, start, loading, refined):
     """One iteration of the model: pending coefficients, alignment, pivot margin and failure."""
     z, y = model.capture(start, lv.MAIN_BEATS)
     d_int, h = model.align(z, y)
@@ -216,11 +216,11 @@ def iterate(model, coef, start, loading):
     pivot, failed = am.factor_margin(A, loading)
     eigenvalue = am.rounded_eigenvalue(A, loading)
     # The refinement converges to the loaded float64 solution, so it stands in for the solver
-    dc = am.solve_reference(A, b, loading)
+    dc = am.solve_reference(A, b, refined)
     return am.pending_coefs(coef, dc, lv.MU), (d_int, h), pivot, eigenvalue, failed is not None
 
 
-def chain_run(chain, shift, loading, iterations, rng, noise_seed):
+def chain_run(chain, shift, loading, refined, iterations, rng, noise_seed):
     """Iterations from identity tables under the verify rule, as loop_adapt runs a chain."""
     model = lv.LoopModel(chain, shift=shift, seed=noise_seed)
     coef = lv.identity_coefficients()
@@ -229,7 +229,7 @@ def chain_run(chain, shift, loading, iterations, rng, noise_seed):
                   aclr={})
     for iteration in range(1, iterations + 1):
         new, alignment, pivot, eigenvalue, failed = iterate(
-            model, coef, int(rng.integers(loop.PERIOD)), loading)
+            model, coef, int(rng.integers(loop.PERIOD)), loading, refined)
         result["pivot"] = min(result["pivot"], pivot)
         result["eigenvalue"] = min(result["eigenvalue"], eigenvalue)
         if failed:
@@ -250,16 +250,22 @@ def chain_run(chain, shift, loading, iterations, rng, noise_seed):
     return result
 
 
-def model_sweep(loadings, iterations, seeds):
-    """Every chain of loop_adapt in the model, once per seed of the capture points and noise."""
+def model_sweep(loadings, iterations, seeds, refined=None):
+    """Every chain of loop_adapt in the model, once per seed of the capture points and noise.
+
+    The refined loading equals the factor loading unless it is given.
+    """
     for loading in loadings:
+        refined_loading = loading if refined is None else refined
+        label = f"LOADING {loading:3d}" + ("" if refined is None else f" REFINED_LOADING {refined}")
         worst = {count: -math.inf for count in (TARGET_ITERATIONS, iterations)}
-        fails = late = 0
+        fails = late = rolled = 0
         pivot = eigenvalue = math.inf
         for seed in range(lv.SPREAD_SEED, lv.SPREAD_SEED + seeds):
             rng = np.random.default_rng(seed)
             for chain, shift in lv.SPREAD_CHAINS:
-                result = chain_run(chain, shift, loading, iterations, rng, seed + chain)
+                result = chain_run(chain, shift, loading, refined_loading, iterations, rng,
+                                   seed + chain)
                 figures = ", ".join(
                     f"ACLR after {count} {aclr['lower_dbc']:.2f} / {aclr['upper_dbc']:.2f} dBc"
                     for count, aclr in sorted(result["aclr"].items()))
@@ -267,16 +273,18 @@ def model_sweep(loadings, iterations, seeds):
                     worst[count] = max(worst[count], aclr["lower_dbc"], aclr["upper_dbc"])
                 fails += result["fails"]
                 late = max(late, result["late_rolled"])
+                rolled += result["rolled"]
                 pivot = min(pivot, result["pivot"])
                 eigenvalue = min(eigenvalue, result["eigenvalue"])
-                print(f"LOADING {loading:3d} seed {seed} chain {chain}: {result['fails']} pivot "
+                print(f"{label} seed {seed} chain {chain}: {result['fails']} pivot "
                       f"failures, smallest pivot {result['pivot']:.2f} steps, smallest eigenvalue "
                       f"{result['eigenvalue']:.2f} steps, {result['rolled']} rolled back "
                       f"({result['late_rolled']} after iteration {CONVERGED_FROM}), {figures}",
                       flush=True)
-        print(f"LOADING {loading:3d}: {fails} pivot failures in {seeds * iterations * 4} "
+        print(f"{label}: {fails} pivot failures in {seeds * iterations * 4} "
               f"iterations, smallest pivot {pivot:.2f} steps, smallest eigenvalue {eigenvalue:.2f} "
-              f"steps, at most {late} rollbacks per chain after iteration {CONVERGED_FROM}, "
+              f"steps, {rolled} rollbacks, at most {late} per chain after iteration "
+              f"{CONVERGED_FROM}, "
               "worst ACLR " + ", ".join(f"{value:.2f} dBc after {count}"
                                         for count, value in sorted(worst.items())), flush=True)
 
@@ -290,6 +298,8 @@ def main():
                         help="run the NumPy loop model of loop_adapt at each loading")
     parser.add_argument("--iterations", type=int, default=ITERATIONS)
     parser.add_argument("--seeds", type=int, default=1, help="model runs of every chain")
+    parser.add_argument("--refined", type=int, default=None,
+                        help="refined loading of the model runs, the factor loading by default")
     parser.add_argument("--mismatched", default="",
                         help="factor:refined loading pairs for the refinement on the Gram matrices")
     args = parser.parse_args()
@@ -304,7 +314,7 @@ def main():
         pairs = [tuple(int(v) for v in pair.split(":")) for pair in args.mismatched.split(",") if pair]
         status = 1 if gram_sweep(args.gram, loadings, pairs) else 0
     if args.model:
-        model_sweep(loadings, args.iterations, args.seeds)
+        model_sweep(loadings, args.iterations, args.seeds, args.refined)
     return status
 
 
