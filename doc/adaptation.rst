@@ -327,8 +327,9 @@ The unit bench (``make test``, case ``unit_solver``) measures the relative
 norm error after 12 refinement steps on random matrices with column powers
 up to 2^12 apart. The target is met at zero refined loading against the
 float64 solution of ``A·x = b``, where the factor is loaded by 4. At the
-reset refined loading the reference is the float64 solution of the loaded
-system. The unrefined error is that of ``x0`` against the same reference.
+reset loadings (8 for both the factor and the refinement) the reference is
+the float64 solution of the loaded system. The unrefined error is that of
+``x0`` against the same reference.
 
 .. list-table::
    :header-rows: 1
@@ -336,27 +337,23 @@ system. The unrefined error is that of ``x0`` against the same reference.
    * - Condition number
      - ``REFINED_LOADING`` 0, refined
      - ``REFINED_LOADING`` 0, unrefined
-     - ``REFINED_LOADING`` 2, refined
-     - ``REFINED_LOADING`` 2, unrefined
+     - Reset loadings, refined
+     - Reset loadings, unrefined
    * - 1e2
      - -151.5 dB
      - -62.7 dB
-     - -150.8 dB
-     - -61.6 dB
+     - -152.0 dB
+     - -62.2 dB
    * - 1e4
      - -140.3 dB
      - -33.4 dB
-     - -145.4 dB
-     - -35.8 dB
+     - -143.2 dB
+     - -37.3 dB
    * - 1e6
      - -93.1 dB
      - -0.5 dB
-     - -102.3 dB
-     - +0.4 dB
-
-At the reset refined loading the factor is loaded by 2 for 1e2 and 1e4.
-At 1e6 the rounded matrix with a loading of 2 is not positive definite and
-the solve stops with ``PIVOT_FAIL``, so that row uses a factor loading of 4.
+     - -114.3 dB
+     - -4.9 dB
 
 Each refinement step runs five passes over the 24 entries (the lengths of
 ``q``, ``p^H·q``, the updates of ``x`` and ``r``, ``r^H·z`` and the new
@@ -377,70 +374,131 @@ exit never leaves partway through a step. An exit after ``k`` steps gives
 the solution of ``REFINE = k``, but solve takes about 1,280 cycles longer,
 because the last step by ``REFINE`` skips those substitutions.
 
-Refined loading after reset
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Loading after reset
+~~~~~~~~~~~~~~~~~~~
 
 The Gram matrix of a real capture can be far worse conditioned than 1e6
-(about 2e9 unscaled on the bench PA with the reset tap set). Its unloaded
-least-squares solution is then very large along the near-null directions,
-and coefficients that follow it reach the 18-bit limit. Tables built from
-them are many times worse than the ones in use, so a loop that refines ``A``
-alone rolls back most of its iterations once it has converged. The loading
-keeps those directions small, which is why the refinement must solve a
-loaded system in the loop.
+(about 2e9 unscaled on the bench PA with the reset tap set, and about 3e8
+after the column scaling). Its unloaded least-squares solution is then very
+large along the near-null directions, and coefficients that follow it reach
+the 18-bit limit. Tables built from them are many times worse than the ones
+in use, so a loop that refines ``A`` alone rolls back most of its iterations
+once it has converged. The loading keeps those directions small, which is
+why the refinement must solve a loaded system in the loop.
 
-We chose the reset value of ``REFINED_LOADING`` in the NumPy loop model of
-the verify margin. Each chain of the bench is adapted for two iterations
-and then runs eight more under the verify rule at the reset margin, with
-the float64 solution of the loaded system in place of the solver, since
-that is what the refinement converges to
-(``python3 dv/unit/solver/loading_sweep.py``).
+The same directions decide whether the 18-bit factor exists. In the 96
+solves of the closed-loop bench that we logged, the smallest eigenvalue of
+``S·A·S`` lies between 0.004 and 0.006 mantissa steps. Rounding the entries
+to Q2.15 moves it to between -0.12 and -1.98 steps, so the rounded matrix is
+indefinite in every solve and only the loading makes it positive definite.
+The factor then loses a few more steps to the rounding of its own entries
+(in the model, ``U^H·U`` differs from the loaded matrix by up to about 4.5
+steps in an entry). For example, the unit bench matrix at condition number
+1e6 keeps a smallest eigenvalue of 1.95 steps after rounding and a loading
+of 2, yet its factor fails in row 23.
+
+The former reset value of 2 left too little margin. In a run of
+``loop_adapt`` without the stop after four iterations, the seventh iteration
+of chain 2 ended with ``PIVOT_FAIL``. The rounded matrix of that solve had
+a smallest eigenvalue of 0.02 steps with its loading, and the pivot of row
+21 came out at -11.1 steps. The adaptation model gives the same failure from
+the accumulators of that solve. It also matches every loaded mantissa and
+every factor entry of the 96 solves (64 at a loading of 2 and 32 at 8), so
+the factor arithmetic is not at fault.
+
+We chose the reset values of ``LOADING`` and ``REFINED_LOADING`` on the
+Gram matrices of the closed loop (``python3 dv/unit/solver/loading_sweep.py``).
+With ``--gram`` it reads the solver log that ``loop_adapt`` writes (the
+accumulators, the loaded mantissas, the factor and the outcome of every
+solve), checks the model against it and factors every matrix again at other
+loadings. The bench figures below come from the 64 solves of two runs at a
+loading of 2. With ``--model`` it runs the four chains of ``loop_adapt`` in
+the NumPy loop model, eight iterations from identity tables under the verify
+rule at the reset margin, with the 18-bit factor of the model and the
+float64 solution of the loaded system in place of the refinement, for four
+seeds (128 iterations a loading). Both registers take the same value in
+every row. The error of ``x0`` against the loaded solution is for the
+float64 substitutions of the model factor.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``REFINED_LOADING``
-     - Rolled back, four chains
-     - Mean true error ratio of new to old tables
-     - Worst ACLR after the run
-   * - 0
-     - 32 of 32
-     - 4.2 to 35
-     - -32.7 dBc
+   * - ``LOADING`` and ``REFINED_LOADING``
+     - Factor failures, bench and model
+     - Smallest eigenvalue of the rounded loaded matrix, bench and model
+     - Smallest pivot, bench and model
+     - Largest error of ``x0``, bench
+     - Worst ACLR of the model after 4 and 8 iterations
    * - 1
-     - 0 of 32
-     - 0.77 to 1.01
-     - -45.52 dBc
+     - 45 of 64, 95 of 128
+     - -0.98, -0.87 steps
+     - -132, -6,717 steps
+     - none (most factors fail)
+     - -30.41, -30.61 dBc
    * - 2
-     - 0 of 32
-     - 0.78 to 1.02
-     - -45.50 dBc
+     - 1 of 64, 0 of 128
+     - 0.02, 0.19 steps
+     - -11.1, 8.0 steps
+     - +9.4 dB
+     - -45.58, -45.23 dBc
+   * - 3
+     - 0, 0
+     - 1.02, 1.06 steps
+     - 11.5, 10.7 steps
+     - +2.9 dB
+     - -45.61, -45.23 dBc
    * - 4
-     - 0 of 32
-     - 0.78 to 1.02
-     - -45.47 dBc
+     - 0, 0
+     - 2.02, 2.20 steps
+     - 14.3, 15.9 steps
+     - -3.0 dB
+     - -45.63, -45.24 dBc
+   * - 8
+     - 0, 0
+     - 6.02, 5.85 steps
+     - 25.0, 25.1 steps
+     - -14.2 dB
+     - -45.65, -45.32 dBc
    * - 16
-     - 0 of 32
-     - 0.77 to 1.01
-     - -45.52 dBc
+     - 0, 0
+     - 14.02, 14.18 steps
+     - 43.2, 43.2 steps
+     - -18.0 dB
+     - -45.67, -45.54 dBc
+   * - 32
+     - 0, 0
+     - 30.02, 29.92 steps
+     - 74.7, 74.4 steps
+     - -23.7 dB
+     - -45.57, -45.71 dBc
 
-Any loading from 1 to 16 keeps the converged iterations, and zero does not.
-The reset value is 2, equal to the reset value of ``LOADING``. With equal
-loadings the factor approximates the very system that the refinement
-solves, which makes it a close preconditioner. A mismatch costs steps: at
-condition number 1e6 the unit bench reaches -102.3 dB in 12 steps with the
-factor loaded by 4 and the refinement by 2, but only -43.6 dB with the
-factor loaded by 2 and the refinement by 64. On the
+No loading from 2 to 32 rolled back an iteration after the fourth in the
+model. Every loading from 3 up factors all these matrices, but at 3 and 4
+the rounded matrix keeps only 1 to 2 steps, which is less than the factor
+can lose to its own rounding. The reset value of both registers is
+therefore 8. It leaves at least 6 steps of eigenvalue and 25 steps of pivot
+on every matrix of the bench and the model, costs no ACLR in the model (2
+to 32 lie within 0.1 dB of one another after four iterations, and 64 is
+0.3 dB worse at -45.36 dBc), and brings the first solve from +9.4 dB to
+-14.2 dB of the loaded solution. A refinement of ``A`` alone under a factor
+loaded by 8 rolled back 111 of the 128 model iterations and left the worst
+ACLR at -43.70 dBc.
+
+With equal loadings the factor approximates the very system that the
+refinement solves, which makes it a close preconditioner. A mismatch costs
+steps: at condition number 1e6 the unit bench reaches -114.3 dB in 12 steps
+at the reset loadings and -113.0 dB with the factor loaded by 4, but only
+-43.6 dB with the factor loaded by 2 and the refinement by 64. On the
 closed-loop bench, eight iterations per chain at the reset settings rolled
-back one iteration (the third of chain 3) and none after the fourth
-iteration of any chain, and left the ACLR at -45.51 dBc or better on every
-chain and side (``loop_adapt``).
+back no iteration and left the ACLR at -46.05 dBc or better on every chain
+and side after four iterations, and at -45.11 dBc or better after eight
+(``loop_adapt``). Every iteration took 231,696 to 233,502 cycles.
 
-``UNREFINED_ERR`` still reads between 0.25 and 1.0 in the iterations of
-``loop_adapt`` (16,705 to 65,535). The loaded system of a real capture stays
-ill conditioned, and the 18-bit first solve is allowed an error of
-``kappa·2^-15``, which can exceed one. The register is a measure of the
-solver, not of the health of the loop.
+``UNREFINED_ERR`` reads between 0.06 and 0.18 in the iterations of
+``loop_adapt`` (3,765 to 11,528), against 0.24 to 1.0 at a loading of 2.
+The loaded system of a real capture stays ill conditioned, and the 18-bit
+first solve is allowed an error of ``kappa·2^-15``, which can exceed one.
+The register is a measure of the solver, not of the health of the loop.
 
 Table generator
 ---------------
@@ -587,8 +645,9 @@ We measured the spread in the NumPy model of the bench
 (``python3 dv/tests/loop_verify.py --spread``). It uses the stimulus and PA
 of the bench, a receiver with the bench's delay, gain, DC and noise, and the
 table generator, alignment, reader and verify sums of the adaptation model.
-The tables come from the float64 solution of the loaded system at the reset
-``LOADING``, which is where the refinement of the loaded system converges.
+The tables come from the float64 solution of the loaded system at a
+``LOADING`` of 2, which is where the refinement of the loaded system
+converges.
 Each chain is adapted from identity tables for three iterations. Each of the
 next four iterations then gives a set of tables that is held for 2,500
 verify captures at random points of the stimulus, each with its own receiver

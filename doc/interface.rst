@@ -401,7 +401,7 @@ description.
    * - 0x060
      - ``LOADING``
      - RW
-     - 2
+     - 8
      - ``[7:0]`` diagonal loading in mantissa steps
    * - 0x064
      - ``MU``
@@ -431,7 +431,7 @@ description.
    * - 0x078
      - ``REFINED_LOADING``
      - RW
-     - 2
+     - 8
      - ``[7:0]`` loading of the refined system in mantissa steps, as ``LOADING`` (zero refines ``A`` alone)
    * - 0x07C
      - ``STEADY_RHO``

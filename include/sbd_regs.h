@@ -84,8 +84,8 @@
 #define SBD_RST_CLIP_MAX           16u
 #define SBD_RST_LOW_POWER          0x00100000u
 #define SBD_RST_ALIGN_RATIO        20u
-#define SBD_RST_LOADING            2u
-#define SBD_RST_REFINED_LOADING    2u
+#define SBD_RST_LOADING            8u
+#define SBD_RST_REFINED_LOADING    8u
 #define SBD_RST_MU                 0x8000u
 #define SBD_RST_REFINE             12u
 #define SBD_RST_REFINE_THRESHOLD   0x100u

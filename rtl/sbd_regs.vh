@@ -106,8 +106,8 @@
 `define SBD_RST_CLIP_MAX           16'd16
 `define SBD_RST_LOW_POWER          32'h0010_0000
 `define SBD_RST_ALIGN_RATIO        8'd20
-`define SBD_RST_LOADING            8'd2
-`define SBD_RST_REFINED_LOADING    8'd2
+`define SBD_RST_LOADING            8'd8
+`define SBD_RST_REFINED_LOADING    8'd8
 `define SBD_RST_MU                 16'h8000
 `define SBD_RST_REFINE             5'd12
 `define SBD_REFINE_MAX             5'd20

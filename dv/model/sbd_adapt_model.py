@@ -386,7 +386,7 @@ def solve_reference(A, b, loading):
 
 
 # LOADING and REFINED_LOADING after reset, in mantissa steps of 2^-15
-RST_LOADING = 2
+RST_LOADING = 8
 RST_REFINED_LOADING = RST_LOADING
 
 # Loaded products carry 15 more fraction bits than the correlator result

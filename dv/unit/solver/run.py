@@ -33,7 +33,7 @@ KNOWN_FAILURES = {"step_budget"}
 REFINED_TARGET_DB = -60.0
 ERR_SCALE = 1 << 16
 MASKED_DIAG = 7680 << 30
-RST_LOADING = 2
+RST_LOADING = model.RST_LOADING
 LOADED_W = 112
 
 
@@ -143,13 +143,10 @@ def make_cases(seed):
             add("kappa %g, %d steps" % (kappa, steps), *system(kappa, 60 + number), loading=4,
                 steps=steps, first_check=False, target=True)
 
-    # Same systems at the reset refined loading, against the float64 solution of the loaded
-    # system. At 1e6 the reset LOADING of 2 may not factor the rounded matrix, so a pivot
-    # failure there is noted, and the same system runs again with the factor loaded by 4.
+    # Same systems at the reset loadings, against the float64 solution of the loaded system
     for number, kappa in enumerate((1e2, 1e4, 1e6)):
         add("kappa %g, 12 steps, reset loadings" % kappa, *system(kappa, 60 + number),
-            loading=RST_LOADING, steps=12, first_check=False, refined=model.RST_REFINED_LOADING,
-            expect_fail=None if kappa > 1e5 else False)
+            loading=RST_LOADING, steps=12, first_check=False, refined=model.RST_REFINED_LOADING)
     add("kappa 1e6, 12 steps, loading 4, reset refined loading", *system(1e6, 62), loading=4,
         steps=12, first_check=False, refined=model.RST_REFINED_LOADING)
     add("kappa 1e6, 12 steps, loading 2, refined loading 64", *system(1e6, 65), loading=2,
