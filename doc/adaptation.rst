@@ -758,7 +758,7 @@ four sets of tables were 31 to 57 times worse than the old ones in the
 model. The verify rolled them back, as it should. At the reset refined
 loading the same case keeps all six iterations, the new tables are at most
 1.3 dB worse than the old ones in the model, and the largest coefficient
-part is 44,868.
+part is 35,661.
 
 Sequencer
 ---------
