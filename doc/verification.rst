@@ -1389,6 +1389,86 @@ test.
      - every ``dc`` and ``x0`` word reads zero after a pivot failure that
        follows a normal solve
 
+Review cases
+~~~~~~~~~~~~
+
+``dv/tests/loop_review.py`` judges the refined loading, the steadiness check
+and the solver readback once more from the interface specification and the
+adaptation model, where the cases above leave part of a rule open. Each case
+is its own ``run.py`` suite (``loop_`` and the case name). A disturbance
+lands 96 samples inside the first or the last segment of the verify window,
+where a small step may stay below ``STEADY_RHO``. The expected outcome is
+therefore taken from the segment test of the model on the capture that the
+buffers keep, never assumed. Before the commit the only try is kept in the
+buffers by a stop written once the step has passed, which ends the iteration
+in commit when the try was steady.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - ``review_budget``
+     - two iterations at the reset settings with ``REFINE_THRESHOLD`` at
+       zero, so all 12 refinement steps run, one kept and one rolled back by
+       the compare, then the first again at the reset threshold. No capture
+       is retried, ``ITER_CYCLES`` is at most 250,000 and equals the cycles
+       from select to the last decide cycle found from ``irq``
+   * - ``review_readback``
+     - a solve at the reset loadings on two data taps, stopped in generate.
+       ``dc`` is within -60 dB of the float64 solution of the loaded system
+       and ``x0`` within ``kappa·2^-15``, reads of the solution from six word
+       indices, each after its own ``MEM_ADDR`` write, give items within the
+       norm error of the model, the word past the end is refused, and
+       ``UNREFINED_ERR`` and the pending coefficients follow from the items
+   * - ``review_loading_edge``
+     - the first cycle of solve is found from ``SEQ_STATUS`` reads one cycle
+       apart. ``LOADING`` or ``REFINED_LOADING`` written with its access
+       phase in the last cycle of correlate is used by that solve, and written
+       in the first cycle of solve it is not, so ``x0`` and ``dc`` read as in
+       the unwritten run
+   * - ``review_step_1db_*``, ``review_step_10db_*``, ``review_dropout_*``
+     - a -1 dB or -10 dB step, or a dropout of 100 beats, in the first and in
+       the last segment, before or after the commit. An unsteady try before
+       the commit skips the chain with one count in ``DISCARD_OBS``, and a
+       steady one goes on to commit. After the commit an unsteady capture
+       rolls back at once with the first try in the buffers, and a steady one
+       goes to the compare
+   * - ``review_dropout_short_after``
+     - a dropout of 20 beats in segment 7 of the capture after the commit
+   * - ``review_all_tries``
+     - with ``STEADY_RHO`` at 1 and two tries, the first unsteady try counts
+       in ``DISCARD_OBS`` while the step still reads verify before and no
+       status bit is set, verify before lasts two tries and the hold-off, and
+       the iteration ends with ``SKIPPED``, ``ROLLBACK`` and ``ITER_DONE``, an
+       exact ``ITER_CYCLES``, the shadow bank not loaded and the current and
+       previous coefficients unchanged
+   * - ``review_worse_2x``, ``review_worse_3x``
+     - the tables of ``steady_worse_2x`` and ``steady_worse_3x``, each chain
+       run twice on the same beats and receiver noise, once stopped after
+       verify before. The buffers then give ``E`` and ``X`` of both captures,
+       and the outcome must be the exact rollback rule of the adaptation
+       description, or a rollback at once when the capture after the commit
+       is unsteady
+
+Every review case passes. With all 12 refinement steps the iteration takes
+244,872 cycles (kept) and 244,626 cycles (rolled back), and at the reset
+``REFINE_THRESHOLD`` the refinement leaves early and the iteration takes
+238,920 cycles, as in ``adapt_time``, which therefore does not measure the
+longest iteration. The -1 dB steps 96 samples inside the edge segments are
+steady in the model (largest ``|g_k|/X_k`` 0.020 to 0.037) and the block
+keeps them too. Every -10 dB step and dropout there is unsteady in the model
+and handled as the outcome table requires. In ``review_worse_2x`` the tables
+on chain 0 gave ``q`` = 1.609 against 1.578, so they rolled back by 2 %. A
+case that wants every 2 times worse table rolled back can fail on a correct
+block, because the adaptation description keeps such tables in 2.9 to
+12.6 % of iterations.
+
+The expected ``DISCARD_OBS`` counts of the unsteady outcomes follow the
+interface specification as it now reads, which counts unsteady verify
+captures there. They change if unsteady captures get a counter of their
+own, and so does the wait on ``DISCARD_OBS`` in ``review_all_tries``.
+
 Random soak
 -----------
 

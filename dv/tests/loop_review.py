@@ -47,22 +47,27 @@ def engine_bits(regs):
 BUDGET_KEEP_CHAIN = 2
 BUDGET_ROLL_CHAIN = 1
 BUDGET_SPACING = 5 * loop.PERIOD
+BUDGET_RUNS = (("keep", BUDGET_KEEP_CHAIN), ("roll", BUDGET_ROLL_CHAIN),
+               ("threshold", BUDGET_KEEP_CHAIN))
 
 
 def budget_script():
-    """Two iterations at the reset settings with every refinement step run: one whose new
-    tables equal the ones in use, and one with worse tables that the compare rolls back."""
+    """Iterations at the reset settings with every refinement step run, one whose new tables
+    equal the ones in use and one with worse tables that the compare rolls back, then the
+    first one again at the reset REFINE_THRESHOLD."""
     script = lg.wrong_tables_script(BUDGET_ROLL_CHAIN)
     lr.prepare_chain(script, BUDGET_KEEP_CHAIN, st.after_coefficients())
     script.write(H.SBD_REG_REFINE, H.SBD_RST_REFINE)
     # No early exit, so the refinement takes all its steps
     script.write(H.SBD_REG_REFINE_THRESHOLD, 0)
     first = (script.cycle + 4096) & ~15
-    for index, (tag, chain) in enumerate((("keep", BUDGET_KEEP_CHAIN),
-                                          ("roll", BUDGET_ROLL_CHAIN))):
+    for index, (tag, chain) in enumerate(BUDGET_RUNS):
         # The compressed tables can read as unsteady after the commit, which rolls back
         # before the compare, so the check is off for the iteration that must compare
-        script.write(H.SBD_REG_STEADY_RHO, H.SBD_RST_STEADY_RHO if tag == "keep" else 0)
+        script.write(H.SBD_REG_STEADY_RHO, 0 if tag == "roll" else H.SBD_RST_STEADY_RHO)
+        # The last run again with the reset threshold, which may end the refinement early
+        if tag == "threshold":
+            script.write(H.SBD_REG_REFINE_THRESHOLD, H.SBD_RST_REFINE_THRESHOLD)
         for addr in li.DISCARDS.values():
             script.write(addr, 0)
         script.write(H.SBD_REG_IRQ_STATUS, MAX32)
@@ -80,10 +85,13 @@ def budget_script():
 
 
 def check_budget(groups, check, folder):
+    saved = groups["keep"]["regs"]["iter_cycles"] - groups["threshold"]["regs"]["iter_cycles"]
+    print(f"  info threshold: the reset REFINE_THRESHOLD saves {saved} cycles of the iteration")
     rises = [cycle for cycle, level in lc.irq_changes(folder) if level == 1]
     _, wrong = lg.bypass_coefficients()
     # MU is zero, so the pending vector is the current one, and a rollback restores it too
-    for tag, coef_kept in (("keep", st.after_coefficients()), ("roll", wrong)):
+    for tag, coef_kept in (("keep", st.after_coefficients()), ("roll", wrong),
+                           ("threshold", st.after_coefficients())):
         group = groups[tag]
         regs = group["regs"]
         bits = engine_bits(regs)
@@ -106,7 +114,7 @@ def check_budget(groups, check, folder):
         if tag == "roll":
             check("roll/rolled_back", bits & H.SBD_IRQ_ROLLBACK, li.names(bits))
         else:
-            print(f"  info keep/outcome {li.names(bits)}")
+            print(f"  info {tag}/outcome {li.names(bits)}")
         check(f"{tag}/current", np.array_equal(current, coef_kept),
               lc.first_difference(current, coef_kept))
 
@@ -549,6 +557,88 @@ def short_after_case(binary, name):
     return [f"short:{failure}" for failure in after_run(binary, name, ref, burst, "short")]
 
 
+# Every try before the commit unsteady
+
+ALL_TRIES = 2
+
+
+def all_tries_script():
+    """A threshold that no capture meets, so both tries before the commit are unsteady."""
+    script = st.base_script(tries=ALL_TRIES)
+    tag = "run"
+    script.write(H.SBD_REG_STEADY_RHO, 1)
+    lg.arm_single(script, STEADY_CHAIN)
+    # irq rises with ITER_DONE alone, which gives the last cycle of the iteration
+    script.write(H.SBD_REG_IRQ_ENABLE, H.SBD_IRQ_ITER_DONE)
+    lc.align_to_beat(script, script.first, (tag, "aligned"), 2 * st.SLOT)
+    script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "start"))
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    wait_step(script, tag, H.SBD_STEP_VERIFY_BEFORE, "at_verify_before")
+    script.wait(H.SBD_REG_DISCARD_OBS, MAX32, 0, lc.ITER_TIMEOUT, not_equal=True,
+                label=(tag, "first_discard"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "after_first"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq_after_first"))
+    # Decide can pass between two polls, so the skip field stands in for it
+    script.wait(H.SBD_REG_SEQ_STATUS, PAST_VERIFY_BEFORE, 0, lc.ITER_TIMEOUT, not_equal=True,
+                label=(tag, "left_verify_before"))
+    li.finish(script, tag, STEADY_CHAIN)
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+    for memory in (H.SBD_MEM_COEF, H.SBD_MEM_PREV):
+        lc.read_memory(script, STEADY_CHAIN, memory, 2 * am.COLUMNS, tag)
+    st.capture_reads(script, tag, STEADY_CHAIN)
+    script.write(H.SBD_REG_STEADY_RHO, H.SBD_RST_STEADY_RHO)
+    return script
+
+
+def all_tries_case(binary, name):
+    shared = calibration(binary)
+    ref = shared["found"]
+    if ref is None:
+        return [f"calibration:{failure}" for failure in shared["failed"]] or ["calibration"]
+    script = all_tries_script()
+    coef = st.after_coefficients()
+    identity = np.zeros(am.COLUMNS, complex)
+    identity[0] = 1 << 14
+
+    def analyse(groups, check, folder):
+        group = groups["run"]
+        regs, cycles = group["regs"], group["cycles"]
+        st.check_end(check, "run", regs, ROLLED | H.SBD_IRQ_SKIPPED, {"obs": ALL_TRIES},
+                     skipped=1 << STEADY_CHAIN)
+
+        # The first unsteady try counts while the step still reads verify before, with no bit yet
+        after = regs["after_first"]
+        check("run/first_in_verify_before", after & BUSY_STEP
+              == H.SBD_SEQ_STATUS_BUSY | H.SBD_STEP_VERIFY_BEFORE, f"SEQ_STATUS {after:08x}")
+        check("run/first_no_bit", regs["irq_after_first"] & li.ENGINE == 0,
+              li.names(regs["irq_after_first"] & li.ENGINE))
+        check("run/first_count", regs["first_discard"] == 1, f"DISCARD_OBS {regs['first_discard']}")
+
+        # Two tries and one hold-off, then decide
+        try_length = ref["steps"]["commit"] - ref["steps"]["verify_before"]
+        length = cycles["left_verify_before"] - cycles["at_verify_before"]
+        want = ALL_TRIES * try_length + (ALL_TRIES - 1) * st.HOLDOFF
+        check("run/tries_and_holdoff", abs(length - want) <= 4 * st.POLL,
+              f"verify before {length} cycles, {ALL_TRIES} tries and the hold-off {want}")
+
+        cycles_read = regs["iter_cycles"]
+        select = regs["start"] + 4
+        rises = [cycle for cycle, level in lc.irq_changes(folder) if level == 1 and cycle > select]
+        finish = rises[0] - 2 if rises else None
+        check("run/iter_cycles_exact", finish is not None and cycles_read == finish - select + 1,
+              f"ITER_CYCLES {cycles_read}, select from cycle {select}, last decide cycle {finish}")
+
+        check("run/shadow_dropped", st.act_after_rollback(regs["act_status"]),
+              f"ACT_STATUS {regs['act_status']:x}")
+        st.check_coefficients(check, "run", group, coef)
+        previous = lc.coefficient_values(group["words"][H.SBD_MEM_PREV])
+        check("run/previous_kept", np.array_equal(previous, identity),
+              lc.first_difference(previous, identity))
+        st.check_unsteady(check, "run", group, STEADY_CHAIN, rho=1)
+
+    return lc.run_script(binary, name, script, analyse)
+
+
 # The verify compare on both captures
 
 WORSE_SLOT = 5 * loop.PERIOD
@@ -626,8 +716,8 @@ def worse_case(factor):
             before, whole = found["before"][tag], found["whole"][tag]
             same = all(before["regs"][key] == whole["regs"][key]
                        for key in ("align_delay", "farrow0", "farrow1", "farrow2", "farrow3"))
-            check(f"{tag}/same_main_capture", same and before["cycles"]["at_verify_before"]
-                  == whole["cycles"]["at_verify_before"], "alignment or step times differ")
+            same = same and before["cycles"]["at_verify_before"] == whole["cycles"]["at_verify_before"]
+            check(f"{tag}/same_main_capture", same, "" if same else "alignment or step times differ")
             li.check_discards(check, f"{tag}/before", before["regs"], {})
             E_old, X_old, unsteady_old, ratio_old = verify_sums(check, f"{tag}/before", before,
                                                                 case.chain)
@@ -646,10 +736,10 @@ def worse_case(factor):
             check(f"{tag}/decide", got_bits == want_bits,
                   f"got {li.names(got_bits)}, want {li.names(want_bits)}")
             li.check_discards(check, f"{tag}/whole", regs, {"obs": 1} if unsteady_new else {})
+            # MU is zero, so keeping and rolling back both leave the coefficients software wrote
             current = lc.coefficient_values(whole["words"][H.SBD_MEM_COEF])
-            want = case.good if roll else case.coef
-            check(f"{tag}/current", np.array_equal(current, want),
-                  lc.first_difference(current, want))
+            check(f"{tag}/current", np.array_equal(current, case.coef),
+                  lc.first_difference(current, case.coef))
         return check.failed
     return case
 
@@ -658,7 +748,7 @@ CASES = {"review_budget": (budget_script, check_budget),
          "review_readback": (readback_script, check_readback)}
 RUNNERS = {f"review_{kind}_{side}": edge_case(kind, side)
            for kind in KINDS for side in ("before", "after")}
-RUNNERS.update({"review_loading_edge": loading_edge_case,
+RUNNERS.update({"review_loading_edge": loading_edge_case, "review_all_tries": all_tries_case,
                 "review_dropout_short_after": short_after_case,
                 "review_worse_2x": worse_case(2), "review_worse_3x": worse_case(3)})
 NAMES = dict.fromkeys(list(CASES) + list(RUNNERS))
