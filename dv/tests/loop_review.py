@@ -17,7 +17,6 @@ import loop_verify as lv
 from cases_header import load_header
 from loop_irq import wait_step
 
-sm = loop.sm
 am = lc.am
 H = load_header()
 MAX32 = 0xFFFFFFFF
@@ -424,7 +423,8 @@ def landing(check, tag, capture, burst):
     print(f"  info {tag}: disturbance from window sample {first}"
           + (f" to {last}" if last is not None else " on") + f", segment {segment} "
           f"(window {window.start} to {window.stop - 1})")
-    check(f"{tag}/in_window", first < window.stop and (last is None or last >= window.start),
+    inside = window.start < first if last is None else last >= window.start
+    check(f"{tag}/in_window", first < window.stop and inside,
           f"disturbed from sample {first}" + (f" to {last}" if last is not None else ""))
 
 
