@@ -1409,7 +1409,7 @@ in commit when the try was steady.
    * - Case
      - What it shows
    * - ``review_budget``
-     - two iterations at the reset settings with ``REFINE_THRESHOLD`` at
+     - iterations at the reset settings with ``REFINE_THRESHOLD`` at
        zero, so all 12 refinement steps run, one kept and one rolled back by
        the compare, then the first again at the reset threshold. No capture
        is retried, ``ITER_CYCLES`` is at most 250,000 and equals the cycles
@@ -1459,7 +1459,7 @@ longest iteration. The -1 dB steps 96 samples inside the edge segments are
 steady in the model (largest ``|g_k|/X_k`` 0.020 to 0.037) and the block
 keeps them too. Every -10 dB step and dropout there is unsteady in the model
 and handled as the outcome table requires. In ``review_worse_2x`` the tables
-on chain 0 gave ``q`` = 1.609 against 1.578, so they rolled back by 2 %. A
+on chain 0 gave ``q`` = 1.609 against 1.578, only 2 % past the margin. A
 case that wants every 2 times worse table rolled back can fail on a correct
 block, because the adaptation description keeps such tables in 2.9 to
 12.6 % of iterations.
