@@ -363,7 +363,10 @@ Each refinement step runs five passes over the 24 entries (the lengths of
 direction ``p``), besides one correlator request and one pair of
 substitutions. A pass issues one entry a cycle into a 16-stage pipeline in
 which every shift and saturation, every normalisation and every product has
-its own stage, so it takes 40 cycles. The unit bench
+its own stage, so it takes 40 cycles. The correlator loads the vector of its
+request from a registered read port of the solver, one entry a cycle, and
+addresses each entry a cycle before it captures it, so the register costs
+the request no cycle. The unit bench
 (``python3 dv/unit/solver/run.py``) measures 1,886 cycles a step with its
 360-cycle correlator, of which about 200 are the passes and most of the rest
 are the substitutions.

@@ -659,3 +659,14 @@ solver instead of running on into the register block, where they were the
 solver's longest path before placement. A solve that ends with a pivot
 failure leaves the vector file with partial substitutions, so both ``dc``
 and ``x0`` read as zero until the next solve.
+
+The correlator reads the vector of a refinement request (``x`` for the
+residual, ``p`` for the product) through a second registered port of the
+solver. Its operand file addresses entry 0 while it waits and entry
+``k + 1`` in the load cycle that captures entry ``k``, so the load takes 24
+cycles and the register adds no cycle to the request. Entry 0 is read in
+the start cycle, so the solver must hold the vector from the cycle in which
+it raises ``corr_start``. It does, because every pass has drained before the
+refinement asks for a product or a residual. With both ports registered,
+every read of the solver's vectors and solution from outside the solver
+starts at a flop.

@@ -25,6 +25,7 @@ module sbd_corr_operands #(
     input  wire [                   2*PART_W-1:0] e_next,
     input  wire                                   vec_load,
     input  wire [                    ENTRY_W-1:0] count,
+    output wire [                    ENTRY_W-1:0] vec_addr,
     input  wire [                    2*VEC_W-1:0] vec_data,
     input  wire                                   pair_take,
     input  wire [                   2*PART_W-1:0] pair_y,
@@ -196,8 +197,15 @@ module sbd_corr_operands #(
   wire [CPLX_W-1:0] ver_x_negated = {z_negated(ver_x_q), z_negated(ver_x_i)};
   wire [CPLX_W-1:0] ver_x_turned = {z_part(ver_x_i), z_negated(ver_x_q)};
 
-  // Vector of the product modes
+  // Vector of the product modes. The solver registers its read port, so we
+  // address each entry a cycle before we capture it and hold entry 0 between
+  // loads. The solver's vector must therefore be in place in the start cycle.
+  localparam integer LAST_COLUMN_INT = COLUMNS - 1;
+  localparam [ENTRY_W-1:0] LAST_COLUMN = LAST_COLUMN_INT[ENTRY_W-1:0];
+
   reg [2*VEC_W-1:0] vec_file[0:COLUMNS-1];
+
+  assign vec_addr = vec_load && count != LAST_COLUMN ? count + 1'b1 : {ENTRY_W{1'b0}};
 
   always @(posedge clk) begin
     if (vec_load) begin

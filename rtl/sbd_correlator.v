@@ -260,6 +260,7 @@ module sbd_correlator #(
       .e_next     (e_next),
       .vec_load   (vec_load),
       .count      (count),
+      .vec_addr   (vec_addr),
       .vec_data   (vec_data),
       .pair_take  (pair_take),
       .pair_y     (s_pair_y),
@@ -464,7 +465,6 @@ module sbd_correlator #(
   );
 
   assign s_pair_ready = pair_ready;
-  assign vec_addr = count;
   assign busy = busy_flag;
   assign done = done_flag;
 

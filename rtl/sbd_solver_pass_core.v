@@ -212,13 +212,19 @@ module sbd_solver_pass_core #(
       .out_min  (file_min)
   );
 
-  // Correlator vector: x for the residual, p for the product
+  // Correlator vector: x for the residual, p for the product. The read is
+  // registered, so the correlator addresses the entry a cycle ahead of its capture.
   wire signed [ PW-1:0] vec_p_i = p_i_reg[vec_addr];
   wire signed [ PW-1:0] vec_p_q = p_q_reg[vec_addr];
   wire signed [V_W-1:0] vec_p_wide_i = {{(V_W - PW) {vec_p_i[PW-1]}}, vec_p_i};
   wire signed [V_W-1:0] vec_p_wide_q = {{(V_W - PW) {vec_p_q[PW-1]}}, vec_p_q};
+  reg [2*V_W-1:0] vec_data_reg;
 
-  assign vec_data = product ? {vec_p_wide_q, vec_p_wide_i} : {x_q_reg[vec_addr], x_i_reg[vec_addr]};
+  always @(posedge clk) begin
+    vec_data_reg <= product ? {vec_p_wide_q, vec_p_wide_i} : {x_q_reg[vec_addr], x_i_reg[vec_addr]};
+  end
+
+  assign vec_data = vec_data_reg;
 
   // Reads for the operand stage
   wire [INDEX_W-1:0] index_read = index_reg[S_READ];

@@ -40,8 +40,10 @@ module tb_sbd_correlator;
   logic [31:0] pair_z[0:MAX_PAIRS-1];
   logic [35:0] pair_y[0:MAX_PAIRS-1];
 
-  // The solver answers combinationally
-  assign vec_data = vector[vec_addr];
+  // The solver answers in the cycle after the address, from its own register
+  always @(posedge clk) begin
+    vec_data <= vector[vec_addr];
+  end
 
   sbd_correlator u_dut (
       .clk         (clk),

@@ -146,10 +146,15 @@ module tb_sbd_solver;
         op = corr_op;
         #0.1;
         frac = vec_frac;
+        // The vector port is registered: entry j is addressed from the start
+        // cycle on, one a cycle, and read after the next edge while the
+        // address already points elsewhere
         for (int j = 0; j < N; j++) begin
-          vec_addr = 5'(j);
+          vec_addr <= 5'(j);
+          @(posedge clk);
+          vec_addr <= 5'($urandom_range(0, N - 1));
           #0.1;
-          $fwrite(out_fd, "V %0d %0d %0d %0d %0d %018h\n", case_num, corr_requests, corr_op, vec_frac,
+          $fwrite(out_fd, "V %0d %0d %0d %0d %0d %018h\n", case_num, corr_requests, op, frac,
                   j, vec_data);
           v_re[j] = 192'($signed(vec_data[V_W-1:0]));
           v_im[j] = 192'($signed(vec_data[2*V_W-1:V_W]));
@@ -173,7 +178,7 @@ module tb_sbd_solver;
           end
           acc_mem[RESULT_BASE+i] = {r_im[FIELD_W-1:0], r_re[FIELD_W-1:0]};
         end
-        repeat (CORR_CYCLES) @(posedge clk);
+        repeat (CORR_CYCLES - N) @(posedge clk);
         corr_done <= 1'b1;
         @(posedge clk);
         corr_done <= 1'b0;
