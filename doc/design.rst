@@ -667,6 +667,13 @@ solver. Its operand file addresses entry 0 while it waits and entry
 cycles and the register adds no cycle to the request. Entry 0 is read in
 the start cycle, so the solver must hold the vector from the cycle in which
 it raises ``corr_start``. It does, because every pass has drained before the
-refinement asks for a product or a residual. With both ports registered,
-every read of the solver's vectors and solution from outside the solver
-starts at a flop.
+refinement asks for a product or a residual.
+
+Inside the solver, the MAC reads the vector file through a third registered
+port, which selects the entry, aligns it to the block exponent of the row
+and rounds it to 18 bits. It is addressed with the issue index, a cycle
+before the operand stage, so the word arrives together with the matrix RAM
+data and the substitutions keep their length. The early read is exact only
+because the control never writes the vector file or changes the block
+exponent in a cycle that issues a vector operand. The solver unit bench
+checks this on every issue.

@@ -223,7 +223,6 @@ module sbd_solver (
   wire op_negate;
   wire op_first;
   wire op_last;
-  wire [4:0] op_index;
   wire [TAG_W-1:0] op_tag;
 
   // Vector file
@@ -271,7 +270,7 @@ module sbd_solver (
       .sub_norm       (sub_norm),
       .result_exp     (result_exp),
       .result_zero    (result_zero),
-      .op_index       (op_index),
+      .issue_index    (issue_index),
       .op_aligned_i   (vec_aligned_i),
       .op_aligned_q   (vec_aligned_q),
       .op_init_i      (vec_init_i),
@@ -337,7 +336,6 @@ module sbd_solver (
       .op_negate     (op_negate),
       .op_first      (op_first),
       .op_last       (op_last),
-      .op_index      (op_index),
       .op_tag        (op_tag),
       .mac_a_i       (mac_a_i),
       .mac_a_q       (mac_a_q),

@@ -49,7 +49,6 @@ module sbd_solver_cache #(
     output reg                      op_negate,
     output reg                      op_first,
     output reg                      op_last,
-    output reg  [              4:0] op_index,
     output reg  [        TAG_W-1:0] op_tag,
     output reg  [         OP_W-1:0] mac_a_i,
     output reg  [         OP_W-1:0] mac_a_q,
@@ -84,6 +83,7 @@ module sbd_solver_cache #(
   localparam [2:0] K_SUM = 3'd3;
 
   // Operation stage, aligned with the RAM data
+  reg [4:0] op_index;
   reg [2:0] op_a_sel_reg;
   reg [2:0] op_b_sel_reg;
   reg op_cache_wr_reg;

@@ -2,7 +2,9 @@
 // mantissa with its own exponent (value = mantissa * 2^-exponent). The MAC
 // sees an entry as an 18-bit operand aligned to the block exponent of the
 // current row, and a finished row sum is normalised to 18 bits before it is
-// scaled by the pivot reciprocal and written back.
+// scaled by the pivot reciprocal and written back. The operand port is
+// registered and addressed with the issue index, so its word is ready in the
+// operand stage, in the same cycle as the matrix RAM data.
 module sbd_solver_vec #(
     parameter N           = 24,
     parameter VEC_W       = 28,
@@ -28,14 +30,14 @@ module sbd_solver_vec #(
     input  wire                   sub_norm,
     output wire [      EXP_W-1:0] result_exp,
     output reg                    result_zero,
-    // Operands
-    input  wire [            4:0] op_index,
-    output wire [       OP_W-1:0] op_aligned_i,
-    output wire [       OP_W-1:0] op_aligned_q,
-    output wire [      ACC_W-1:0] op_init_i,
-    output wire [      ACC_W-1:0] op_init_q,
-    output wire [      VEC_W-1:0] op_mant_i,
-    output wire [      VEC_W-1:0] op_mant_q,
+    // Operands, the cycle after their index
+    input  wire [            4:0] issue_index,
+    output reg  [       OP_W-1:0] op_aligned_i,
+    output reg  [       OP_W-1:0] op_aligned_q,
+    output reg  [      ACC_W-1:0] op_init_i,
+    output reg  [      ACC_W-1:0] op_init_q,
+    output reg  [      VEC_W-1:0] op_mant_i,
+    output reg  [      VEC_W-1:0] op_mant_q,
     output reg  [       OP_W-1:0] norm_i,
     output reg  [       OP_W-1:0] norm_q,
     input  wire [            4:0] row_index,
@@ -109,19 +111,24 @@ module sbd_solver_vec #(
     end
   endgenerate
 
-  // Operands
-  wire signed [VEC_W-1:0] op_vec_i = vec_i_reg[op_index];
-  wire signed [VEC_W-1:0] op_vec_q = vec_q_reg[op_index];
-  wire signed [EXP_W-1:0] op_vec_exp = vec_exp_reg[op_index];
+  // Operands. We read them in the issue cycle, which gives the same words as
+  // a read in the operand stage because the control never writes an entry
+  // or changes the block exponent in a cycle that issues a vector operand.
+  wire signed [VEC_W-1:0] op_vec_i = vec_i_reg[issue_index];
+  wire signed [VEC_W-1:0] op_vec_q = vec_q_reg[issue_index];
+  wire signed [EXP_W-1:0] op_vec_exp = vec_exp_reg[issue_index];
   wire signed [EXP_W-1:0] block_signed = block;
 
-  assign op_aligned_i = align_operand(op_vec_i, op_vec_exp, block_signed);
-  assign op_aligned_q = align_operand(op_vec_q, op_vec_exp, block_signed);
-  assign op_init_i    = align_init(op_vec_i, op_vec_exp, block_signed);
-  assign op_init_q    = align_init(op_vec_q, op_vec_exp, block_signed);
-  assign op_mant_i    = op_vec_i;
-  assign op_mant_q    = op_vec_q;
-  assign row_exp      = vec_exp_reg[row_index];
+  always @(posedge clk) begin
+    op_aligned_i <= align_operand(op_vec_i, op_vec_exp, block_signed);
+    op_aligned_q <= align_operand(op_vec_q, op_vec_exp, block_signed);
+    op_init_i    <= align_init(op_vec_i, op_vec_exp, block_signed);
+    op_init_q    <= align_init(op_vec_q, op_vec_exp, block_signed);
+    op_mant_i    <= op_vec_i;
+    op_mant_q    <= op_vec_q;
+  end
+
+  assign row_exp = vec_exp_reg[row_index];
 
   // Row sum and its normalisation to 18 bits
   reg signed [ACC_W-1:0] sum_i_reg;

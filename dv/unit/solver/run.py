@@ -215,6 +215,9 @@ def parse_log(path):
                 request, index = int(fields[2]), int(fields[3])
                 loads.setdefault(number, {}).setdefault(request, {})[index] = (
                     signed(int(fields[5], 16), LOADED_W), signed(int(fields[4], 16), LOADED_W))
+            elif fields[0] == "O":
+                runs[number]["vec_issues"] = int(fields[2])
+                runs[number]["vec_hazards"] = int(fields[3])
             elif fields[0] == "T":
                 timeouts.add(number)
     return runs, sols, coefs, vecs, loads, timeouts
@@ -275,6 +278,14 @@ def check_case(case, run, sols, coef_pending, vecs, loads):
     errors, notes = [], []
     if run is None:
         return ["no done"], notes
+    # The operand port of the vector file reads in the issue cycle
+    if "vec_issues" not in run:
+        errors.append("no operand count")
+    elif run["vec_hazards"]:
+        errors.append("%d vector operands issued with a file write or a block change before their "
+                      "operand stage" % run["vec_hazards"])
+    elif not run["fail"] and not run["vec_issues"]:
+        errors.append("no vector operand issued")
     if run["fail"] and any(sols.get(32 + j, (0, 0, 0)) != (0, 0, 0) for j in range(N)):
         errors.append("x0 not cleared after pivot_fail")
     if run["fail"] and any(sols.get(j, (0, 0, 0)) != (0, 0, 0) for j in range(N)):

@@ -111,6 +111,31 @@ module tb_sbd_solver;
     end
   end
 
+  // The vector file's operand port is read in the issue cycle, so the words
+  // must not change between issue and operand stage: no file write in an
+  // issue cycle that reads the file, and the same block exponent in both
+  localparam logic [2:0] A_VEC = 3'd2;
+  localparam logic [2:0] A_MU_HIGH = 3'd5;
+  localparam logic [2:0] A_MU_LOW = 3'd6;
+  localparam logic [2:0] B_VEC = 3'd3;
+  localparam logic [2:0] K_SUM = 3'd3;
+
+  wire vec_issue = u_dut.u_ctrl.issue_valid &&
+      (u_dut.u_ctrl.issue_a_sel inside {A_VEC, A_MU_HIGH, A_MU_LOW} || u_dut.u_ctrl.issue_b_sel == B_VEC
+       || u_dut.u_ctrl.issue_first && u_dut.u_ctrl.issue_tag[16-:3] == K_SUM);
+  logic vec_issue_reg = 1'b0;
+  logic [8:0] block_issue_reg;
+  int vec_issues;
+  int vec_hazards;
+
+  always @(posedge clk) begin
+    if (vec_issue_reg && u_dut.u_vec.block != block_issue_reg) vec_hazards++;
+    if (rst_n && vec_issue && (u_dut.u_vec.load_wr_en || u_dut.u_vec.result_wr_en)) vec_hazards++;
+    if (rst_n && vec_issue) vec_issues++;
+    vec_issue_reg   <= rst_n && vec_issue;
+    block_issue_reg <= u_dut.u_vec.block;
+  end
+
   // A_ij of the Hermitian matrix from the upper triangle
   function automatic void entry(input int row, input int col, output logic signed [191:0] re,
                                 output logic signed [191:0] im);
@@ -231,6 +256,8 @@ module tb_sbd_solver;
       refine_steps <= 5'(steps_value);
       refine_thresh <= 32'(thresh_value);
       corr_requests = 0;
+      vec_issues = 0;
+      vec_hazards = 0;
       @(posedge clk);
       start <= 1'b1;
       @(posedge clk);
@@ -249,6 +276,7 @@ module tb_sbd_solver;
       end
       $fwrite(out_fd, "D %0d %0d %0d %0d %0d\n", case_num, cycles, pivot_fail, corr_requests,
               unrefined_err);
+      $fwrite(out_fd, "O %0d %0d %0d\n", case_num, vec_issues, vec_hazards);
       // Registered readback, data the cycle after the address
       for (int a = 0; a < 64; a++) begin
         sol_rd_addr <= 6'(a);
