@@ -660,13 +660,20 @@ solver's longest path before placement. A solve that ends with a pivot
 failure leaves the vector file with partial substitutions, so both ``dc``
 and ``x0`` read as zero until the next solve.
 
-The vector port, through which the correlator reads the vector of each
-refinement request (``x0`` for the residual and the direction ``p`` for the
-product), is still a combinational 24-way select. The operand file of the
-correlator captures the word in the same cycle that it drives the address,
-so registering the port needs that capture one cycle later in
-``sbd_corr_operands``. The solver has not been synthesized as a whole since
-the solution port was registered. The path from the vector port into the
-operand file crosses two layout units (``pass_core`` and ``corr_operands``),
-each timed alone at a reduced size against the port budget of the layout
-SDC, so the whole path has not been timed yet.
+The correlator reads the vector of a refinement request (``x`` for the
+residual, ``p`` for the product) through a second registered port of the
+solver. Its operand file addresses entry 0 while it waits and entry
+``k + 1`` in the load cycle that captures entry ``k``, so the load takes 24
+cycles and the register adds no cycle to the request. Entry 0 is read in
+the start cycle, so the solver must hold the vector from the cycle in which
+it raises ``corr_start``. It does, because every pass has drained before the
+refinement asks for a product or a residual.
+
+Inside the solver, the MAC reads the vector file through a third registered
+port, which selects the entry, aligns it to the block exponent of the row
+and rounds it to 18 bits. It is addressed with the issue index, a cycle
+before the operand stage, so the word arrives together with the matrix RAM
+data and the substitutions keep their length. The early read is exact only
+because the control never writes the vector file or changes the block
+exponent in a cycle that issues a vector operand. The solver unit bench
+checks this on every issue.
