@@ -177,14 +177,16 @@ Test names are the case names of ``make test``.
      - Timing, wrong data read
      - The solution port is registered, and the register block addresses it
        a cycle ahead. ``dc`` reads zero after a pivot failure, as ``x0``
-       does. The vector port stays combinational, because the operand file
-       of the correlator captures the word in the cycle it addresses it.
-       Registering it needs that capture one cycle later in
-       ``sbd_corr_operands``.
-     - ``unit_solver`` (registered readback, ``dc`` and ``x0`` zero after a
-       pivot failure), ``solution_pivot_zero``, ``adapt_solution``,
-       ``edge_mem_end`` and ``engine_refused_read``. The solver has not been
-       synthesized again since the change, so no run covers the timing.
+       does. The vector port to the correlator is registered too, and the
+       operand file addresses entry ``k + 1`` while it captures entry ``k``,
+       so no cycle is added. The MAC's operand port of the vector file is
+       registered and addressed with the issue index.
+     - ``unit_solver`` (registered readback, the early operand read checked
+       on every issue, ``dc`` and ``x0`` zero after a pivot failure),
+       ``unit_correlator``, ``solution_pivot_zero``, ``review_readback``,
+       ``adapt_solution``, ``edge_mem_end`` and ``engine_refused_read``.
+       Timing: ``make synth SYN_TOP=sbd_solver`` (+1,047 ps setup at the
+       slow corner before placement).
    * - A verify without a steadiness check keeps bad tables after a gain
        step. A -10 dB step of the observation path inside the capture before
        the commit raises ``E_old``, so tables that the model finds 3.1 times
