@@ -110,18 +110,19 @@ OpenROAD flow and run outside CI.
 | PAPR at 0.01 % CCDF after CFR, worst chain | 7.5 dB or less | 7.49 dB | `make test` (`cfr_target_figures`) |
 | CFR-added EVM on the subcarriers, worst carrier | 2.5 % rms or less | 2.56 % (2.55 % over the whole band) | `make test` (`cfr_target_figures`) |
 | Accumulators at the top level against the model | bit-exact | bit-exact, all 16 lane rotations identical | `make test` (`adapt_checks`, `loop_control_rotations`) |
-| One iteration for one chain, 12 refinement steps | 250,000 cycles or less | 239,098 cycles | `make test` (`adapt_checks`) |
-| Refined solver error, condition number up to 1e6 | -60 dB or better | -93.1 dB at 1e6, -140.3 dB at 1e4 | `make test` (`unit_solver`) |
+| One iteration for one chain, 12 refinement steps | 250,000 cycles or less | 244,872 cycles with every refinement step, 238,920 at the reset refinement threshold | `make test` (`loop_review_budget`, `adapt_checks`) |
+| Refined solver error, condition number up to 1e6 | -60 dB or better | at zero refined loading against the float64 solution of A·x = b: -93.1 dB at 1e6 (unrefined -0.5 dB), -140.3 dB at 1e4 (unrefined -33.4 dB). At the reset loadings of 8 against the loaded system: -114.3 dB at 1e6 (unrefined -4.9 dB) | `make test` (`unit_solver`) |
 | ACLR at the PA output without DPD | none | -30.4 to -30.8 dBc | `make test` (`loop_baseline`) |
-| ACLR after four iterations, worst chain and side | -45 dBc or better | -45.45 dBc (all chains -45.45 to -47.59 dBc) | `make test` (`loop_adapt`) |
-| One iteration in the closed loop | 250,000 cycles or less | 239,168 cycles at most | `make test` (`loop_adapt`) |
-| RTL line and branch coverage | 90 % | 99.6 % lines, 99.2 % branches, 47 of 47 cover points | `make coverage` |
-| Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
-| Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make formal` |
+| ACLR after four iterations, worst chain and side | -45 dBc or better | -46.05 dBc (all chains -46.05 to -46.90 dBc) | `make test` (`loop_adapt`) |
+| ACLR after eight iterations, worst chain and side | -45 dBc or better, at most one rollback per chain after the fourth | -45.11 dBc (all chains -45.11 to -46.12 dBc), no rollback, no pivot failure | `make test` (`loop_adapt`) |
+| One iteration in the closed loop | 250,000 cycles or less | 233,502 cycles at most | `make test` (`loop_adapt`) |
+| RTL line and branch coverage | 90 % | 99.4 % lines, 99.1 % branches, 50 of 50 cover points | `make test COVERAGE=1` |
+| Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived (the row drawn after a line of the solver readback changed was run alone) | `make mutants` |
+| Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make -j formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
 | One chain, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +656 ps, 676,630 cells, 90,048 um2 with 28 macros | `make synth SYN_TOP=sbd_chain` |
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
-| Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +226 ps, hold +29 ps at the fast corner, 210,729 cells, 27,749 um2 | `make synth SYN_TOP=sbd_solver` |
+| Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells | `make synth SYN_TOP=sbd_solver` |
 | Adaptation engine, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +144 ps, hold +4.5 ps at the fast corner, 1,201,956 cells, 174,355 um2 with 72 macros | `make synth SYN_TOP=sbd_engine` |
 | Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 44 of the 59 units pass with the present RTL and SDC (table below), the others not yet laid out | `make pnr` |
 | Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top level and actuator | `make gates` |
@@ -182,6 +183,7 @@ is in ps, setup at the slow corner and hold at the fast corner.
 | `solver_cache` | `sbd_solver_cache` | full | 16,869 | 2,318 | 0 | 0 | +319.7 | +35.6 |
 | `regs` | `sbd_regs` | full | 16,878 | 2,097 | 0 | 0 | +225.8 | +50.8 |
 | `pass_mul` | `sbd_solver_pass_mul` | full | 16,915 | 2,011 | 0 | 0 | +1,187.5 | +38.4 |
+| `rsqrt` | `sbd_rsqrt` | `IN_W` 34 | 16,939 | 2,090 | 0 | 0 | +1,261.8 | +23.9 |
 | `cordic` | `sbd_cordic` | `USER_W` 5 | 17,108 | 2,144 | 0 | 0 | +917.3 | +20.2 |
 | `align_result` | `sbd_align_fit_result` | full | 17,465 | 2,081 | 0 | 0 | +423.0 | +50.6 |
 | `solver_update` | `sbd_solver_update` | full | 36,792 | 4,438 | 0 | 0 | +5.7 | +27.1 |
@@ -192,7 +194,6 @@ clock root, and have not been run again since.
 | Unit | Size | Cells | Area (um2) | Unrouted nets | DRC | Setup WC | Hold BC |
 |---|---|---|---|---|---|---|---|
 | `corr_lane` | full | 23,709 | 3,143 | 0 | 0 | +1,284.4 | +28.7 |
-| `rsqrt` | `IN_W` 42 | 17,813 | 2,168 | 0 | 0 | +1,318.3 | +28.4 |
 
 ## Known issues
 
