@@ -515,7 +515,7 @@ of the error pass of each try. An unsteady capture is never compared:
      - Outcome
    * - verify before, a further try is left
      - The try is discarded like a capture that breaks a discard rule. It
-       counts in ``DISCARD_OBS``, and the next try follows after the
+       counts in ``DISCARD_UNSTEADY``, and the next try follows after the
        hold-off in ``RETRY[31:16]``.
    * - verify before, last try
      - As for a verify capture still discarded after its last try: the chain
@@ -523,9 +523,9 @@ of the error pass of each try. An unsteady capture is never compared:
        dropped, the shadow bank is marked not loaded, and the iteration ends
        with ``SKIPPED``, ``ROLLBACK`` and ``ITER_DONE``.
    * - verify after, any try
-     - The capture counts in ``DISCARD_OBS`` and is not retried. The iteration
-       rolls back at once, as it does after a failed compare, and ends with
-       ``ROLLBACK`` and ``ITER_DONE``. The chain is not skipped.
+     - The capture counts in ``DISCARD_UNSTEADY`` and is not retried. The
+       iteration rolls back at once, as it does after a failed compare, and
+       ends with ``ROLLBACK`` and ``ITER_DONE``. The chain is not skipped.
 
 The threshold must pass steady captures of every set of tables that the
 loop runs on, and the spread of ``g_k/X_k`` is largest on the identity tables
@@ -553,9 +553,14 @@ identity tables raises ``STEADY_RHO``, or writes zero, for the first
 iterations.
 
 The tries of a verify step are shared by all reasons, so a try discarded
-for TDD and one found unsteady each use one. A verify-after try that
-follows a discarded one is checked like the first. The interface
-specification gives the register fields and the event timing.
+for TDD and one found unsteady each use one. An unsteady try has passed the
+discard rules, so it counts in ``DISCARD_UNSTEADY`` alone, and
+``DISCARD_OBS`` still means that the observation valid went low. Software
+that sees ``DISCARD_UNSTEADY`` climb while the other counters stay at zero
+is looking at gain steps or dropouts of the receiver, or at tables
+compressed enough to read as unsteady. A verify-after try that follows a
+discarded one is checked like the first. The interface specification gives
+the register fields and the event timing.
 
 Decide
 ~~~~~~

@@ -442,7 +442,7 @@ description.
      - ``DISCARD_TDD``, ``DISCARD_OBS``, ``DISCARD_CLIP``, ``DISCARD_LOWPWR``
      - RC
      - 0
-     - Discarded captures by first reason, saturating. ``DISCARD_OBS`` also counts unsteady verify captures
+     - Discarded captures by first reason of the capture rules, saturating
    * - 0x090
      - ``ALIGN_DELAY``
      - RO
@@ -468,6 +468,11 @@ description.
      - RO
      - 0
      - ``[15:0]`` unrefined error of the last solve, Q0.16
+   * - 0x0C8
+     - ``DISCARD_UNSTEADY``
+     - RC
+     - 0
+     - Verify tries discarded because the feedback was not steady, saturating
    * - 0x0D0
      - ``MEM_ADDR``
      - RW
@@ -627,8 +632,12 @@ chain skipped, as a main capture would. It raises ``SKIPPED`` and sets the
 bit of the chain in ``SEQ_STATUS[19:16]``.
 
 A verify capture can also be discarded after its error pass, because the
-feedback was not steady (adaptation description, section Steadiness). The
-segment rule uses ``STEADY_RHO`` and the outcomes are these:
+feedback was not steady (adaptation description, section Steadiness). A try
+is unsteady when at least one of its 16 segments breaks the segment rule at
+the ``STEADY_RHO`` taken at the start of its error pass. Only a try that has
+passed every capture rule reaches the error pass, so a discarded try counts
+in one counter only: under the first capture rule it broke, or in
+``DISCARD_UNSTEADY``. The outcomes of an unsteady try are these:
 
 .. list-table::
    :header-rows: 1
@@ -639,24 +648,29 @@ segment rule uses ``STEADY_RHO`` and the outcomes are these:
      - ``ITER_CYCLES``
    * - Verify before, not the last try
      - unchanged, the next try follows after the hold-off
-     - ``DISCARD_OBS`` + 1
+     - ``DISCARD_UNSTEADY`` + 1
      - not yet
    * - Verify before, last try
      - unchanged, pending coefficients dropped, shadow bank not loaded
-     - ``DISCARD_OBS`` + 1, ``SKIPPED`` with the chain bit in
+     - ``DISCARD_UNSTEADY`` + 1, ``SKIPPED`` with the chain bit in
        ``SEQ_STATUS[19:16]``, ``ROLLBACK``, ``ITER_DONE``
      - updated
    * - Verify after, any try
      - rolled back at once, without a further try and without the compare
-     - ``DISCARD_OBS`` + 1, ``ROLLBACK``, ``ITER_DONE``
+     - ``DISCARD_UNSTEADY`` + 1, ``ROLLBACK``, ``ITER_DONE``
      - updated
 
 The step field reads verify before (7) or verify after (9) through the
 error pass, the hold-off and the next try, and decide (10) once the
-iteration rolls back. An unsteady try counts in ``DISCARD_OBS`` and in no
-other counter, because the capture rules passed. A stop that takes effect
-in the cycle of an unsteady last try before the commit raises ``ROLLBACK``
-and ``SKIPPED`` without ``ITER_DONE``, as for any other discarded last try.
+iteration rolls back. ``DISCARD_OBS`` keeps to tries in which
+``s_axis_obs_tvalid`` was low, so software can tell a feedback path that
+stopped from one whose gain moved. For example, when a gain step disturbs
+the first verify capture before the commit, the retry is steady and the
+capture after the commit is unsteady too, the iteration rolls back with
+``DISCARD_UNSTEADY`` at 2 and the other discard counters at zero. A stop
+that takes effect in the cycle of an unsteady last try before the commit
+raises ``ROLLBACK`` and ``SKIPPED`` without ``ITER_DONE``, as for any other
+discarded last try.
 
 A stop ends the iteration with the outcome below, which depends on where it
 takes effect. A stop in the wait before a capture try, in the hold-off
@@ -845,8 +859,8 @@ cycle.
    * - Discarded capture try, with ``SKIPPED`` after the last try
      - the first cycle after the try, in the hold-off or in the step that
        follows
-   * - Unsteady verify try, with ``SKIPPED`` after the last try before the
-       commit
+   * - Unsteady verify try (``DISCARD_UNSTEADY``), with ``SKIPPED`` after the
+       last try before the commit
      - the first cycle of the hold-off that follows the try, or of decide,
        five cycles after the correlator has finished the error pass
 

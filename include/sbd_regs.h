@@ -58,6 +58,7 @@
 #define SBD_REG_DISCARD_OBS        0x084u
 #define SBD_REG_DISCARD_CLIP       0x088u
 #define SBD_REG_DISCARD_LOWPWR     0x08Cu
+#define SBD_REG_DISCARD_UNSTEADY   0x0C8u
 #define SBD_REG_ALIGN_DELAY        0x090u
 #define SBD_REG_GAIN_I             0x094u
 #define SBD_REG_GAIN_Q             0x098u

@@ -51,7 +51,7 @@ module sbd_engine_regs (
     input wire [31:0] iter_cycles,
     input wire [`SBD_CHAINS-1:0] owned,
     input wire discard_event,
-    input wire [1:0] discard_reason,
+    input wire [2:0] discard_reason,
     input wire solve_done,
     input wire pivot_fail,
     input wire [15:0] unrefined_err,
@@ -130,6 +130,7 @@ module sbd_engine_regs (
   localparam [REG_W-1:0] R_MEM_DATA = 6'd33;
   localparam [REG_W-1:0] R_GAIN_LIMIT = 6'd34;
   localparam [REG_W-1:0] R_STEADY_RHO = 6'd36;
+  localparam [REG_W-1:0] R_UNSTEADY = 6'd37;
   localparam [REG_W-1:0] R_NONE = 6'd63;
 
   localparam [`SBD_SEQ_MODE_W-1:0] MODE_BAD = 2'd3;
@@ -171,6 +172,7 @@ module sbd_engine_regs (
         `SBD_REG_DISCARD_OBS:    reg_number = R_DISCARD + 6'd1;
         `SBD_REG_DISCARD_CLIP:   reg_number = R_DISCARD + 6'd2;
         `SBD_REG_DISCARD_LOWPWR: reg_number = R_DISCARD + 6'd3;
+        `SBD_REG_DISCARD_UNSTEADY: reg_number = R_UNSTEADY;
         `SBD_REG_ALIGN_DELAY:    reg_number = R_ALIGN_DELAY;
         `SBD_REG_GAIN_I:         reg_number = R_GAIN_I;
         `SBD_REG_GAIN_Q:         reg_number = R_GAIN_Q;
@@ -313,13 +315,17 @@ module sbd_engine_regs (
     end
   endgenerate
 
-  // Discarded captures by reason, cleared by a write, saturating
-  wire [4*CNT_W-1:0] discard_all;
+  // Discarded captures by reason, cleared by a write, saturating. Reasons 0
+  // to 3 are the capture rules and reason 4 the unsteady verify tries.
+  localparam REASONS = 5;
+
+  wire [REASONS*CNT_W-1:0] discard_all;
 
   generate
-    for (k = 0; k < 4; k = k + 1) begin : g_discard
+    for (k = 0; k < REASONS; k = k + 1) begin : g_discard
+      localparam [REG_W-1:0] NUMBER = k < 4 ? R_DISCARD + k : R_UNSTEADY;
       reg  [CNT_W-1:0] count_reg;
-      wire             clear = write_reg == R_DISCARD + k;
+      wire             clear = write_reg == NUMBER;
       wire             count = discard_event && discard_reason == k;
       wire [CNT_W-1:0] base = clear ? {CNT_W{1'b0}} : count_reg;
 
@@ -574,6 +580,7 @@ module sbd_engine_regs (
       R_DISCARD, R_DISCARD + 6'd1, R_DISCARD + 6'd2, R_DISCARD + 6'd3: begin
         read_value = discard_all[(setup_reg-R_DISCARD)*CNT_W+:CNT_W];
       end
+      R_UNSTEADY:      read_value = discard_all[4*CNT_W+:CNT_W];
       R_ALIGN_DELAY: begin
         read_value[7:0] = delay_int;
         read_value[`SBD_ALIGN_DELAY_FRAC_LSB+:16] = delay_frac;

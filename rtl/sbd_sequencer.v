@@ -11,7 +11,8 @@
 // rollback states. An iteration that leaves its own uncommitted or rejected
 // tables in the shadow bank marks that bank not loaded on its way out. A
 // verify try whose feedback was not steady is discarded after its error
-// pass, and after the commit it rolls the iteration back.
+// pass under a reason of its own, and after the commit it rolls the
+// iteration back.
 module sbd_sequencer (
     input wire clk,
     input wire rst_n,
@@ -45,7 +46,7 @@ module sbd_sequencer (
     output wire pivot_fail_event,
     output wire align_fail_event,
     output wire discard_event,
-    output wire [1:0] discard_reason,
+    output wire [2:0] discard_reason,
     output wire cap_start,
     output wire [`SBD_CAP_BEAT_W-1:0] cap_beats,
     output wire cap_verify,
@@ -98,7 +99,8 @@ module sbd_sequencer (
   localparam [`SBD_ACC_ADDR_W-1:0] ACC_E = `SBD_ACC_E;
   localparam [`SBD_ACC_ADDR_W-1:0] ACC_X = `SBD_ACC_X;
   localparam [`SBD_ACC_ADDR_W-1:0] ACC_STEADY = `SBD_ACC_STEADY;
-  localparam [1:0] REASON_OBS = 2'd1;
+  // Discard reason of an unsteady verify try, after the four capture rules
+  localparam [2:0] REASON_UNSTEADY = 3'd4;
 
   // Capture phases
   localparam [1:0] PHASE_MAIN = 2'd0;
@@ -596,6 +598,6 @@ module sbd_sequencer (
   assign pivot_fail_event = pivot_failed;
   assign align_fail_event = align_failed && !verify_phase;
   assign discard_event    = try_discarded;
-  assign discard_reason   = unsteady_seen ? REASON_OBS : cap_reason;
+  assign discard_reason   = unsteady_seen ? REASON_UNSTEADY : {1'b0, cap_reason};
 
 endmodule

@@ -155,7 +155,7 @@ module sbd_sequencer_step_checker (
     input logic                            unsteady,
     input logic                            last_try,
     input logic                            discard_event,
-    input logic [                     1:0] discard_reason,
+    input logic [                     2:0] discard_reason,
     input logic                            skipped_event
 );
 
@@ -193,7 +193,7 @@ module sbd_sequencer_step_checker (
 
   localparam logic [1:0] PHASE_BEFORE = 2'd1;
   localparam logic [1:0] PHASE_AFTER = 2'd2;
-  localparam logic [1:0] REASON_OBS = 2'd1;
+  localparam logic [2:0] REASON_UNSTEADY = 3'd4;
 
   logic [4:0] state_before;
   logic [1:0] phase_before;
@@ -280,7 +280,7 @@ module sbd_sequencer_step_checker (
       state == ST_COMMIT_WAIT || state == ST_SWAP)))
   else $error("committed flag set before the swap");
 
-  // An unsteady verify try is counted as an observation discard. Before the
+  // An unsteady verify try is counted under its own reason. Before the
   // commit it is retried while tries are left and gives up after the last,
   // and after the commit it rolls back at once.
   logic verdict;
@@ -289,8 +289,13 @@ module sbd_sequencer_step_checker (
 
   a_unsteady_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict |-> discard_event && discard_reason == REASON_OBS)
-  else $error("unsteady verify try not counted as an observation discard");
+      verdict |-> discard_event && discard_reason == REASON_UNSTEADY)
+  else $error("unsteady verify try not counted as an unsteady discard");
+
+  a_unsteady_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      discard_event && discard_reason == REASON_UNSTEADY |-> verdict)
+  else $error("unsteady discard counted without an unsteady verify try");
 
   a_unsteady_retry :
   assert property (@(posedge clk) disable iff (!rst_n)

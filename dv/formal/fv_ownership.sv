@@ -198,7 +198,7 @@ module fv_ownership (
       .iter_cycles  (iter_cycles),
       .owned        (owned),
       .discard_event(1'b0),
-      .discard_reason(2'd0),
+      .discard_reason(3'd0),
       .solve_done   (1'b0),
       .pivot_fail   (1'b0),
       .unrefined_err(16'd0),

@@ -90,6 +90,7 @@ ENGINE_REGS = {
     0x084: (0, 0, None),
     0x088: (0, 0, None),
     0x08C: (0, 0, None),
+    0x0C8: (0, 0, None),
 }
 ENGINE_RO = list(range(0x090, 0x0C8, 4))
 REG_SEQ_CMD = 0x044

@@ -221,7 +221,8 @@ def header_fields():
         for name in ("CFR_DROP1", "CFR_DROP2", "CFR_RESID"):
             case.write(chain_reg(chain, getattr(h, "SBD_REG_" + name)), MAX32)
             case.read(chain_reg(chain, getattr(h, "SBD_REG_" + name)), 0)
-    for name in ("DISCARD_TDD", "DISCARD_OBS", "DISCARD_CLIP", "DISCARD_LOWPWR"):
+    for name in ("DISCARD_TDD", "DISCARD_OBS", "DISCARD_CLIP", "DISCARD_LOWPWR",
+                 "DISCARD_UNSTEADY"):
         case.write(getattr(h, "SBD_REG_" + name), MAX32)
         case.read(getattr(h, "SBD_REG_" + name), 0)
 

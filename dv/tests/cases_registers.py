@@ -52,6 +52,7 @@ SPEC = {
     "DISCARD_OBS": ("RC", 0, 0, None),
     "DISCARD_CLIP": ("RC", 0, 0, None),
     "DISCARD_LOWPWR": ("RC", 0, 0, None),
+    "DISCARD_UNSTEADY": ("RC", 0, 0, None),
     "MEM_ADDR": ("RW", 0, 0x003FFFFF, None),
     "MEM_DATA": ("RW", None, MAX32, None),
 }

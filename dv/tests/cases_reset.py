@@ -42,7 +42,8 @@ def reset_reads(case):
     case.read(H.SBD_REG_IRQ_STATUS, 0)
     case.read(H.SBD_REG_IRQ_ENABLE, 0)
     for name in ("TBL_ADDR", "TBL_GAIN", "TBL_SLOPE", "PULSE_ADDR", "SEQ_CTRL", "SEQ_STATUS",
-                 "MEM_ADDR", "DISCARD_TDD", "DISCARD_OBS", "DISCARD_CLIP", "DISCARD_LOWPWR"):
+                 "MEM_ADDR", "DISCARD_TDD", "DISCARD_OBS", "DISCARD_CLIP", "DISCARD_LOWPWR",
+                 "DISCARD_UNSTEADY"):
         case.read(getattr(H, "SBD_REG_" + name), 0)
     for name in ("SETTLE", "RETRY", "MU", "COMMIT_LEAD"):
         case.read(getattr(H, "SBD_REG_" + name), getattr(H, "SBD_RST_" + name))

@@ -763,9 +763,40 @@ def feedback_step_script():
                        (H.SBD_STEP_COMMIT, "commit")):
         wait_step(script, "run", step, f"at_{name}")
         script.read(H.SBD_REG_BEAT_COUNT, label=("run", f"{name}_beat"))
+    script.read(H.SBD_REG_DISCARD_UNSTEADY, label=("run", "unsteady_at_commit"))
     finish_with_irq(script, "run", chain)
+    script.read(H.SBD_REG_DISCARD_UNSTEADY, label=("run", "unsteady"))
+
+    # The verify capture after the commit is the last one, so the buffers still hold it
+    for name, addr in lc.ALIGN_REGS.items():
+        script.read(addr, label=("after", name))
+    for memory in (H.SBD_MEM_Z, H.SBD_MEM_Y):
+        lc.read_memory(script, chain, memory, 3 * am.VERIFY_BEATS, "after")
     lcon.settle_and_dump(script, "final", chain)
     return script
+
+
+def model_unsteady(check, tag, group):
+    """Steadiness verdict of the model on the verify capture left in the buffers.
+
+    The model fits gain, DC and reciprocal to the buffers itself. Only the
+    delay and fraction of the main capture are taken from the read-back,
+    because the main capture is gone by then.
+    """
+    regs = group["regs"]
+    x = lv.complex_samples(lc.capture_beats(group["words"][H.SBD_MEM_Z]))
+    y = lc.y_samples(group["words"][H.SBD_MEM_Y])
+    delay = regs["align_delay"]
+    _, h = am.farrow_coefs(delay >> H.SBD_ALIGN_DELAY_FRAC_SHIFT)
+    read = np.array([lc.signed(regs[f"farrow{k}"], 32) for k in range(4)], np.int64)
+    check(f"{tag}/farrow_taps", np.array_equal(read, h), f"read {read}, from the fraction {h}")
+    y1 = am.farrow(y, delay & H.SBD_ALIGN_DELAY_INT_MASK, h)
+    ytilde = lv.reader_from_fit(x, y1, am.VERIFY_WINDOW)
+    g, X = am.steadiness_sums(ytilde[am.VERIFY_WINDOW], x[am.VERIFY_WINDOW])
+    ratio = am.steadiness_ratio(g, X)
+    print(f"  {tag}: largest |g_k|/X_k {ratio:.4f}, STEADY_RHO "
+          f"{H.SBD_RST_STEADY_RHO / 2 ** 16:.4f}")
+    return am.unsteady(g, X, H.SBD_RST_STEADY_RHO)
 
 
 def check_feedback_step(script):
@@ -776,7 +807,14 @@ def check_feedback_step(script):
               regs["verify_before_beat"] < first and last < regs["commit_beat"],
               f"verify before from beat {regs['verify_before_beat']}, commit from "
               f"{regs['commit_beat']}, burst {first} to {last}")
+        # The disturbed try counts before the commit, and the capture after it
+        # when the model finds that one unsteady as well. No capture rule fires.
         li.check_discards(check, "run", regs, {})
+        after = int(model_unsteady(check, "after", groups["after"]))
+        check("run/unsteady_before_commit", regs["unsteady_at_commit"] == 1,
+              f"DISCARD_UNSTEADY {regs['unsteady_at_commit']} at the commit, want 1")
+        check("run/unsteady", regs["unsteady"] == 1 + after,
+              f"DISCARD_UNSTEADY {regs['unsteady']}, want {1 + after}")
         check_model_worse(check, STEP_CHAIN)
         bits = regs["irq"] & li.ENGINE
         check("run/rollback", bits == H.SBD_IRQ_ITER_DONE | H.SBD_IRQ_ROLLBACK, li.names(bits))
