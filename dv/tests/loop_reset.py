@@ -41,9 +41,9 @@ def reset_reads(script, tag, chain):
                  "REFINE", "REFINE_THRESHOLD", "VERIFY_MARGIN", "COMMIT_LEAD", "STEADY_RHO"):
         expected.append((getattr(H, "SBD_REG_" + name), getattr(H, "SBD_RST_" + name)))
     expected.append((H.SBD_REG_REFINED_LOADING, H.SBD_RST_REFINED_LOADING))
-    for name in ("DISCARD_TDD", "DISCARD_OBS", "DISCARD_CLIP", "DISCARD_LOWPWR", "ALIGN_DELAY",
-                 "GAIN_I", "GAIN_Q", "DC_I", "DC_Q", "RECIP_I", "RECIP_Q", "RECIP_SHIFT",
-                 "ITER_CYCLES", "UNREFINED_ERR"):
+    for name in ("DISCARD_TDD", "DISCARD_OBS", "DISCARD_CLIP", "DISCARD_LOWPWR",
+                 "DISCARD_UNSTEADY", "ALIGN_DELAY", "GAIN_I", "GAIN_Q", "DC_I", "DC_Q", "RECIP_I",
+                 "RECIP_Q", "RECIP_SHIFT", "ITER_CYCLES", "UNREFINED_ERR"):
         expected.append((getattr(H, "SBD_REG_" + name), 0))
     expected += [(H.SBD_REG_FARROW(k), 0) for k in range(4)]
     for k in range(loop.CHAINS):
