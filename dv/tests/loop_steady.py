@@ -250,16 +250,26 @@ def reference(groups, check):
     return result
 
 
+CALIBRATION = "steady_calibration"
+
+
 def run_calibration(binary, name):
+    """The undisturbed reference, run once a test run and shared by the cases that ask."""
     script = calibration_script()
-    found = {}
 
-    def analyse(groups, check, folder):
-        found["reference"] = reference(groups, check)
+    def calibration():
+        found = {}
 
-    failed = lc.run_script(binary, f"{name}_calibration", script, analyse)
-    usable = found.get("reference", {}).get("after", {}).get("capture") is not None
-    return found if usable else None, [f"calibration:{failure}" for failure in failed]
+        def analyse(groups, check, folder):
+            found["reference"] = reference(groups, check)
+
+        failed = lc.run_script(binary, CALIBRATION, script, analyse)
+        usable = found.get("reference", {}).get("after", {}).get("capture") is not None
+        return (found if usable else None), failed
+
+    found, failed = loop.shared(binary, CALIBRATION, script.text() + " ".join(lc.QUIET_RECEIVER),
+                                calibration)
+    return found, [f"calibration:{failure}" for failure in failed]
 
 
 # Disturbances before and after the commit
