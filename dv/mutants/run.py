@@ -3,8 +3,10 @@
 import argparse
 import os
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ProcessPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -80,13 +82,48 @@ def run_one(row):
         command = [sys.executable, "dv/tests/loop_cases.py", "--only", name]
     else:
         command = [sys.executable, "dv/tests/run.py", "--only", name]
-    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
-    log = result.stdout + result.stderr
+    return run_test(command, copy)
+
+
+def run_test(command, copy):
+    """Run the test of a row and stop it at its first failed check.
+
+    A build error shows before any verdict, so it is never taken for a kill.
+    The test runs in a session of its own, so the stop also ends the simulator
+    it started."""
+    lines = []
+    outcome = None
+    process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True,
+                               env=dict(os.environ, PYTHONUNBUFFERED="1", SBD_SEPARATE_FILES="1"))
+    for line in process.stdout:
+        lines.append(line)
+        text = line.strip()
+        if "BUILD ERROR" in text or "build failed" in text:
+            outcome = "build error"
+        elif text.startswith("FAIL ") or text == "FAIL":
+            outcome = "killed"
+        if outcome:
+            os.killpg(process.pid, signal.SIGTERM)
+            break
+    process.stdout.close()
+    code = process.wait()
     with open(os.path.join(copy, "mutant.log"), "w") as handle:
-        handle.write(log)
-    if "BUILD ERROR" in log or "build failed" in log:
-        return "build error"
-    return "killed" if result.returncode != 0 else "survived"
+        handle.writelines(lines)
+        if outcome == "killed":
+            handle.write("stopped at the first failed check\n")
+    if outcome:
+        return outcome
+    return "killed" if code != 0 else "survived"
+
+
+FIRST = ("loop", "unit", "case")
+
+
+def timed_run(row):
+    start = time.time()
+    outcome = run_one(row)
+    return outcome, time.time() - start
 
 
 def record(outcomes):
@@ -113,15 +150,19 @@ def main():
     os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     tally = {}
     selected = [row for row in rows() if not args.only or row[0] in args.only]
+    # The closed-loop rows build the largest bench, so they start first
+    order = sorted(selected, key=lambda row: FIRST.index(row[6].partition(":")[0])
+                   if row[6].partition(":")[0] in FIRST else len(FIRST))
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(run_one, selected))
-    for row, outcome in zip(selected, results):
+        results = dict(zip((row[0] for row in order), pool.map(timed_run, order)))
+    for row in selected:
+        outcome, seconds = results[row[0]]
         waived = len(row) > 7 and row[7].startswith("waived")
         if outcome == "survived" and waived:
             outcome = "survived (waived)"
         outcomes[row[0]] = outcome
         tally[outcome] = tally.get(outcome, 0) + 1
-        print(f"{row[0]} {row[1]}:{row[2]} {outcome}", flush=True)
+        print(f"{row[0]} {row[1]}:{row[2]} {row[6]} {outcome} ({seconds:.0f} s)", flush=True)
     print(", ".join(f"{count} {name}" for name, count in sorted(tally.items())))
     if args.record:
         record(outcomes)

@@ -199,6 +199,11 @@ def verilator_build(root, folder, top, sources, optimise=None):
     obj = os.path.join(folder, "obj")
     binary = os.path.join(obj, "V" + top)
     command = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "2"]
+    # Verilator joins its C++ into one file per build job, which any RTL change
+    # alters. Copies of the tree that differ by one line keep the files apart,
+    # so ccache compiles only the few that changed.
+    if os.environ.get("SBD_SEPARATE_FILES"):
+        command += ["--output-groups", "0"]
     if optimise:
         command += ["-MAKEFLAGS", optimise]
     command += ["--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",

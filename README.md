@@ -98,8 +98,8 @@ list what is missing or below target.
 CI runs `.ci/run`, which installs the Python packages and `ccache`, then
 calls `make lint`, `make elab`, `make -j formal`, `make mutants` and
 `make test COVERAGE=1`, and prints the time of each. The test target prints
-its closing count last. `JOBS` (test and coverage) defaults to the number of
-cores, and `MUTANT_JOBS` to half of it. Synthesis, layout and the gate-level checks need the
+its closing count last. `JOBS` (test and coverage) and `MUTANT_JOBS` default
+to the number of cores. Synthesis, layout and the gate-level checks need the
 OpenROAD flow and run outside CI.
 
 ## Measured results
