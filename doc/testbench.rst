@@ -162,7 +162,26 @@ top-level case writes a line with its CPU and wall time to
 
 ``make test COVERAGE=1`` runs the same cases once each in the coverage build
 and prints both the verdicts and the coverage report, which is what CI runs.
-``make test`` and ``make coverage`` still work alone.
+``make test`` and ``make coverage`` still work alone. The coverage build runs
+a closed-loop case 1.6 to 2.1 times slower than the plain build. A profile
+puts the extra time in the clocked RTL processes, which carry the branch
+counters, and about 6 % in the evaluation of the cover properties. Leaving
+the testbench models and checkers out of line coverage gave no gain (75.0
+against 74.4 CPU seconds for the steadiness calibration), and a build with
+``OPT_FAST=-O2`` was stopped after 11 CPU minutes, so the coverage build keeps
+the options of the plain one.
+
+The steadiness cases share one calibration run per test run, like the capture
+and bypass edges. It is the same two undisturbed iterations for each of the
+eight cases that place a disturbance, so a test run makes one calibration
+instead of eight and saves about 500 CPU seconds in the coverage build.
+
+``make mutants`` runs one table row per core, the closed-loop rows first
+because they build the largest bench. Each row stops at the first failed
+check of its test and is counted as killed. A build error is reported before
+any check, so it is never taken for a kill. The copies build with one C++
+file per Verilator output file (``--output-groups 0``) instead of one per
+build job, so ``ccache`` recompiles only the files that the fault changed.
 
 Power amplifier
 ---------------
