@@ -167,9 +167,9 @@ a closed-loop case 1.6 to 2.1 times slower than the plain build. A profile
 puts the extra time in the clocked RTL processes, which carry the branch
 counters, and about 6 % in the evaluation of the cover properties. Leaving
 the testbench models and checkers out of line coverage gave no gain (75.0
-against 74.4 CPU seconds for the steadiness calibration), and a build with
-``OPT_FAST=-O2`` was stopped after 11 CPU minutes, so the coverage build keeps
-the options of the plain one.
+against 74.4 CPU seconds for the steadiness calibration), nor did Verilator's
+``-O3`` (70.1 against 69.4). A build with ``OPT_FAST=-O2`` was stopped after
+11 CPU minutes, so the coverage build keeps the options of the plain one.
 
 The steadiness cases share one calibration run per test run, like the capture
 and bypass edges. It is the same two undisturbed iterations for each of the
