@@ -765,7 +765,6 @@ def feedback_step_script():
         script.read(H.SBD_REG_BEAT_COUNT, label=("run", f"{name}_beat"))
     script.read(H.SBD_REG_DISCARD_UNSTEADY, label=("run", "unsteady_at_commit"))
     finish_with_irq(script, "run", chain)
-    script.read(H.SBD_REG_DISCARD_UNSTEADY, label=("run", "unsteady"))
 
     # The verify capture after the commit is the last one, so the buffers still hold it
     for name, addr in lc.ALIGN_REGS.items():
@@ -809,12 +808,10 @@ def check_feedback_step(script):
               f"{regs['commit_beat']}, burst {first} to {last}")
         # The disturbed try counts before the commit, and the capture after it
         # when the model finds that one unsteady as well. No capture rule fires.
-        li.check_discards(check, "run", regs, {})
         after = int(model_unsteady(check, "after", groups["after"]))
         check("run/unsteady_before_commit", regs["unsteady_at_commit"] == 1,
               f"DISCARD_UNSTEADY {regs['unsteady_at_commit']} at the commit, want 1")
-        check("run/unsteady", regs["unsteady"] == 1 + after,
-              f"DISCARD_UNSTEADY {regs['unsteady']}, want {1 + after}")
+        li.check_discards(check, "run", regs, {"unsteady": 1 + after})
         check_model_worse(check, STEP_CHAIN)
         bits = regs["irq"] & li.ENGINE
         check("run/rollback", bits == H.SBD_IRQ_ITER_DONE | H.SBD_IRQ_ROLLBACK, li.names(bits))

@@ -474,7 +474,7 @@ def before_run(binary, name, ref, burst, tag):
         unsteady = model_verdict(check, tag, group)
         if unsteady:
             # The last try before the commit: skipped, nothing swapped
-            st.check_end(check, tag, regs, ROLLED | H.SBD_IRQ_SKIPPED, {"obs": 1},
+            st.check_end(check, tag, regs, ROLLED | H.SBD_IRQ_SKIPPED, {"unsteady": 1},
                          skipped=1 << STEADY_CHAIN)
             check(f"{tag}/to_decide", left in (H.SBD_STEP_DECIDE, H.SBD_STEP_IDLE),
                   f"step {left} after verify before")
@@ -514,7 +514,7 @@ def after_run(binary, name, ref, burst, tag):
         unsteady = model_verdict(check, tag, group)
         bits = engine_bits(regs)
         if unsteady:
-            st.check_end(check, tag, regs, ROLLED, {"obs": 1})
+            st.check_end(check, tag, regs, ROLLED, {"unsteady": 1})
             check(f"{tag}/shadow_dropped", st.act_after_rollback(regs["act_status"]),
                   f"ACT_STATUS {regs['act_status']:x}")
         else:
@@ -574,7 +574,7 @@ def all_tries_script():
     script.read(H.SBD_REG_BEAT_COUNT, label=(tag, "start"))
     script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
     wait_step(script, tag, H.SBD_STEP_VERIFY_BEFORE, "at_verify_before")
-    script.wait(H.SBD_REG_DISCARD_OBS, MAX32, 0, lc.ITER_TIMEOUT, not_equal=True,
+    script.wait(H.SBD_REG_DISCARD_UNSTEADY, MAX32, 0, lc.ITER_TIMEOUT, not_equal=True,
                 label=(tag, "first_discard"))
     script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "after_first"))
     script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq_after_first"))
@@ -603,7 +603,7 @@ def all_tries_case(binary, name):
     def analyse(groups, check, folder):
         group = groups["run"]
         regs, cycles = group["regs"], group["cycles"]
-        st.check_end(check, "run", regs, ROLLED | H.SBD_IRQ_SKIPPED, {"obs": ALL_TRIES},
+        st.check_end(check, "run", regs, ROLLED | H.SBD_IRQ_SKIPPED, {"unsteady": ALL_TRIES},
                      skipped=1 << STEADY_CHAIN)
 
         # The first unsteady try counts while the step still reads verify before, with no bit yet
@@ -612,7 +612,7 @@ def all_tries_case(binary, name):
               == H.SBD_SEQ_STATUS_BUSY | H.SBD_STEP_VERIFY_BEFORE, f"SEQ_STATUS {after:08x}")
         check("run/first_no_bit", regs["irq_after_first"] & li.ENGINE == 0,
               li.names(regs["irq_after_first"] & li.ENGINE))
-        check("run/first_count", regs["first_discard"] == 1, f"DISCARD_OBS {regs['first_discard']}")
+        check("run/first_count", regs["first_discard"] == 1, f"DISCARD_UNSTEADY {regs['first_discard']}")
 
         # Two tries and one hold-off, then decide
         try_length = ref["steps"]["commit"] - ref["steps"]["verify_before"]
@@ -735,7 +735,7 @@ def worse_case(factor):
             got_bits = engine_bits(regs)
             check(f"{tag}/decide", got_bits == want_bits,
                   f"got {li.names(got_bits)}, want {li.names(want_bits)}")
-            li.check_discards(check, f"{tag}/whole", regs, {"obs": 1} if unsteady_new else {})
+            li.check_discards(check, f"{tag}/whole", regs, {"unsteady": 1} if unsteady_new else {})
             # MU is zero, so keeping and rolling back both leave the coefficients software wrote
             current = lc.coefficient_values(whole["words"][H.SBD_MEM_COEF])
             check(f"{tag}/current", np.array_equal(current, case.coef),

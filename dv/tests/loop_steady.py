@@ -95,7 +95,7 @@ def iteration(script, tag, chain, slot, watch_discard=False, commits=True):
     wait_step(script, tag, H.SBD_STEP_VERIFY_BEFORE, "at_verify_before")
     if watch_discard:
         # The first discard shows while the step still reads verify before
-        script.wait(H.SBD_REG_DISCARD_OBS, MAX32, 0, lc.ITER_TIMEOUT, not_equal=True,
+        script.wait(H.SBD_REG_DISCARD_UNSTEADY, MAX32, 0, lc.ITER_TIMEOUT, not_equal=True,
                     label=(tag, "discarded"))
         script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "after_discard"))
     if commits:
@@ -206,7 +206,7 @@ def after_discards(check, tag, group, chain, before=0):
     print(f"  info {tag}: capture after the commit {'unsteady' if unsteady else 'steady'} in "
           f"the model, largest |g_k|/X_k {ratio:.4f} in segment {segment}")
     count = before + int(unsteady)
-    return {"obs": count} if count else {}
+    return {"unsteady": count} if count else {}
 
 
 def check_coefficients(check, tag, group, coef):
@@ -309,7 +309,7 @@ def before_run(binary, name, ref, burst, tag, tries=TRIES):
                   f"verify before {length} cycles, hold-off and two tries {want}, ITER_CYCLES "
                   f"{extra} over the undisturbed run")
         else:
-            check_end(check, tag, regs, ROLLED | H.SBD_IRQ_SKIPPED, {"obs": 1},
+            check_end(check, tag, regs, ROLLED | H.SBD_IRQ_SKIPPED, {"unsteady": 1},
                       skipped=1 << BEFORE_CHAIN)
             begin = capture_start(check, tag, group, BEFORE_CHAIN, steps["verify_before"])
             want = ref["before"]["capture"]
@@ -338,7 +338,7 @@ def after_run(binary, name, ref, burst, tag):
         steps = step_cycles(group)
         check(f"{tag}/in_verify_after", steps["verify_after"] < start,
               f"verify after from {steps['verify_after']}, disturbance from {start}")
-        check_end(check, tag, regs, ROLLED, {"obs": 1})
+        check_end(check, tag, regs, ROLLED, {"unsteady": 1})
 
         # No retry: the buffers hold the try that saw the disturbance, and decide follows it
         begin = capture_start(check, tag, group, AFTER_CHAIN, steps["verify_after"])
@@ -443,7 +443,7 @@ def check_all_tries(script):
     def analyse(groups, check, folder):
         group = groups["run"]
         regs = group["regs"]
-        check_end(check, "run", regs, ROLLED | H.SBD_IRQ_SKIPPED, {"obs": TRIES},
+        check_end(check, "run", regs, ROLLED | H.SBD_IRQ_SKIPPED, {"unsteady": TRIES},
                   skipped=1 << AFTER_CHAIN)
         check("run/iter_cycles", 0 < regs["iter_cycles"] <= lc.ITER_BUDGET + 2 * HOLDOFF,
               f"ITER_CYCLES {regs['iter_cycles']}")
