@@ -200,8 +200,10 @@ clock root, and have not been run again since.
 | Issue | Reason |
 |---|---|
 | CFR-added EVM 2.56 % on the worst carrier | Target 2.5 %, judged on the demodulated subcarriers, best figure 2.56 % at a PAPR of 7.49 dB (2.55 % over the band). Three attempts: a sweep of thresholds, gains, windows and pulse widths, a least-squares pulse for the two carriers, and an EVM budget against a float counterpart of the same cancellation (design description, CFR section, EVM budget; `python3 dv/tests/cases_cfr.py --budget`). The budget puts almost all of the error in the floor of peak cancellation at the threshold: float cancellation with unlimited generators and a pulse kept inside the carriers gives 2.60 % on that carrier, and the search, allocation and arithmetic of the block add 0.003 %² to the squared EVM. So no change of the search or allocation can reach the target. A wider pulse (99.2/114 MHz) gives 2.49 % at a CFR output ACLR of -46.6 dBc, which would leave too little for the DPD, whose closed loop meets -45 dBc by 0.45 dB; it was not run in the loop. `cfr_target_figures` is a known failure. |
-| Rollbacks after convergence | In `loop_adapt`, 7 of the 12 iterations after the first round are rolled back, even with the verify margin raised to 0.848 from the measured spread. The cause is the refinement, not the spread: it converges to the unloaded least-squares solution, which has very large components along the near-null directions of the Gram matrix, so coefficients reach the 18-bit limit and the new tables are 31 to 57 times worse in the model (`verify_refined_tables`). The rollbacks are therefore right, and the tables in use stay good, but the later iterations gain nothing. The check `kept_after_convergence` is reported as a known failing check inside `loop_adapt`. A fix (refining the loaded system, or limiting the update) changes the agreed refinement. |
-| Verify spread on a chain with index shift 1 | With the 4,096-sample verify window, unchanged tables exceed the reset margin of 0.578 in 0.38 % of verify pairs over all chains and in 1.42 % on the chain with index shift 1, whose three standard deviations need 0.861 (the field now holds it). Tables two times worse pass the verify 2.9 to 4.5 % of the time on the other chains and 12.6 % on that chain (adaptation description, Verify margin; `python3 dv/tests/loop_verify.py --spread`). |
+| Verify spread on a chain with index shift 1 | With the 4,096-sample verify window, unchanged tables exceed the reset margin of 0.578 in 0.38 % of verify pairs over all chains and in 1.42 % on the chain with index shift 1, whose three standard deviations need 0.861 (the field now holds it). Tables two times worse pass the verify 2.9 to 4.5 % of the time on the other chains and 12.6 % on that chain (adaptation description, Verify margin; `python3 dv/tests/loop_verify.py --spread`). The spread model runs at a `LOADING` of 2, the reset value before the loading was raised to 8, and has not been run at 8. |
+| ACLR margin after eight iterations | Chain 2 ends eight iterations at -45.11 dBc in its lower adjacent channel, 0.11 dB inside the target, so a small change of the bench or the loop can make that check of `loop_adapt` fail. After four iterations every chain has at least 1.05 dB of margin. |
+| Loading of the closed-loop control cases | The configure step shared by most closed-loop control cases writes `LOADING` 2, the reset value before it was raised to 8, so those cases run the factor at 2 and the refinement at the reset 8. They judge control outcomes against the model at those settings, but carry the pivot risk of a loading of 2 that the reset value removes. |
+| Checks weaker than their figures | `unit_solver` prints the refined error at the reset loadings against the loaded system (-114.3 dB at 1e6) but only checks that refinement does not make it worse. `verify_refined_tables` checks that each rollback is justified and cannot fail on a refinement of the unloaded matrix. `adapt_solution` checks the refinement figure on its last run only. `settings_margin` prints the error ratios of its two runs without checking them again. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
 | Full-block synthesis | Not finished. The first two attempts synthesized the whole block in one run and were stopped after 70 and 110 minutes. The third builds it bottom-up (`make synth-full`): the chain and the engine once each, the top with both as black boxes, then the three netlists joined and timed with OpenSTA. The target, the join and the summary ran end to end on stand-in unit netlists, and the top with black boxes synthesizes to 17,552 cells. The chain synthesis at the present chain RTL had not finished after about two hours here, with a layout and the test runs beside it, and the engine synthesis was stopped because the engine RTL changed meanwhile, so no full-block figure exists yet. A stand-in of 3.6 million cells needed 11.5 GiB and 10 minutes in OpenSTA, so the whole block should fit in memory. |
 | Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 15 to 45 minutes here, and only one runs at a time, so 15 of the 59 units have not been laid out with the present RTL and SDC: `rsqrt`, `cfr_pulse`, `corr_operands`, `solver_vec`, `align_taps`, `corr_basis`, `corr_lane`, `align_gain`, `pass_core`, `act_lane`, `cfr_gen`, `coef_store`, `cfr_peak`, `corr_sums` and `reader`. Each was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner (`cfr_peak` +850 ps after its last change). Two of them passed layout with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile): `solver_route` and `engine_select` first stopped in pin placement at the default utilization. `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
@@ -209,10 +211,9 @@ clock root, and have not been run again since.
 | Formal depth | The sequencer bound of 296 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries, the unsteady retry included), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. |
 | Outputs gated by the reset input | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
-| Feedback transient during a verify | The verify now checks that the feedback is steady over its 16 segments of 256 samples, so a gain step or dropout inside a verify capture before the commit is discarded and retried, and one after the commit rolls back at once (`loop_steady_*`). `loop_guard_feedback_step` now rolls the 3.1 times worse tables back, but it stays a known failure because its check wants no discards, while the specification counts each unsteady try in `DISCARD_OBS` (2 in this case: the disturbed try, and the capture of the worse tables after the commit, which is unsteady too). Software therefore cannot tell an unsteady try from a fault of the observation path by the counters. At the reset `STEADY_RHO` a -1 dB step that leaves fewer than about 105 samples of the window at the other gain is not caught. Strongly compressed tables also read as unsteady, so a chain started from poor tables can be skipped before the commit unless software raises or clears `STEADY_RHO` (adaptation description, Steadiness). |
+| Feedback transient during a verify | The verify checks that the feedback is steady over its 16 segments of 256 samples, so a gain step or dropout inside a verify capture before the commit is discarded and retried, and one after the commit rolls back at once (`loop_steady_*`, `loop_review_*`, `loop_guard_feedback_step`). Unsteady tries count in `DISCARD_UNSTEADY` alone. At the reset `STEADY_RHO` a -1 dB step that leaves fewer than about 105 samples of the window at the other gain is not caught, and a -1 dB step 96 samples into the first or last segment reads as steady (`loop_review_step_1db_*`). Strongly compressed tables also read as unsteady, so a chain started from poor tables can be skipped before the commit unless software raises or clears `STEADY_RHO` (adaptation description, Steadiness). |
 | Capture held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the capture of its chain back until the point passes (about 6.5 s), and in continuous mode the other chains wait meanwhile. A stop ends this wait, the hold-off between tries and the wait of generate for such a commit at once (`loop_guard_commit_wait`, `loop_edge_stop_holdoff`, `loop_guard_commit_stop`). |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 1,454 beats. |
-| Solver readback of the vector | The solution read port of the solver is now registered, and the `dc` items read zero after a pivot failure as `x0` does. The vector read port is still combinational, because the correlator's operand file captures it in the cycle it addresses it; registering it needs that capture one cycle later in `sbd_corr_operands`. |
 | Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
 | CFR figures from the model output | `cfr_target_figures` measures the model's DAC output, which `cfr_target` shows equal to the RTL's DAC bus in every cycle of the same record. The RTL output itself is not dumped for the figures. |
