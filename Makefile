@@ -65,11 +65,16 @@ synth-full: $(SYN_UNITS:%=$(BUILD)/syn/%/sta.txt) $(SYN_FULL_DIR)/sta.txt
 	  --units "$(SYN_UNITS)" --macros "$(SYN_MACROS)"
 
 # ORFS tracks the RTL sources and the SDC but neither the include files nor
-# the flow settings, so its first result is removed to make it start again
+# the flow settings, so its first result is removed to make it start again.
+# Its netlist and SDC share one rule without being a grouped target, so the
+# flow is asked for the netlist alone, serially, or a parallel make runs
+# Yosys twice. The netlists are precious, so a stopped run keeps a finished one.
+.PRECIOUS: $(foreach unit,$(SYN_UNITS),$(call SYN_NETLIST,$(unit))) $(SYN_SHELL_DIR)/$(SYN_SHELL)
 $(foreach unit,$(SYN_UNITS),$(call SYN_NETLIST,$(unit))): $(SYN_INPUTS)
 	mkdir -p $(BUILD)/syn/$(call SYN_UNIT_OF,$@)
 	rm -f $(dir $@)1_1_yosys_canonicalize.rtlil
-	$(MAKE) -C $(BUILD)/syn/$(call SYN_UNIT_OF,$@) $(ORFS_ARGS) SBD_TOP=$(call SYN_UNIT_OF,$@) SBD_STAGE=synth synth
+	$(MAKE) -j1 -C $(BUILD)/syn/$(call SYN_UNIT_OF,$@) $(ORFS_ARGS) SBD_TOP=$(call SYN_UNIT_OF,$@) SBD_STAGE=synth \
+	  results/asap7/$(call SYN_UNIT_OF,$@)/base/1_2_yosys.v
 
 $(BUILD)/syn/sbd_chain/sta.txt: $(call SYN_NETLIST,sbd_chain)
 $(BUILD)/syn/sbd_engine/sta.txt: $(call SYN_NETLIST,sbd_engine)
@@ -82,7 +87,7 @@ $(SYN_UNITS:%=$(BUILD)/syn/%/sta.txt): $(BUILD)/syn/%/sta.txt: syn/sta.tcl syn/c
 $(SYN_SHELL_DIR)/$(SYN_SHELL): $(SYN_INPUTS) syn/blackbox_cost.tcl
 	mkdir -p $(SYN_SHELL_DIR)
 	rm -f $(dir $@)1_1_yosys_canonicalize.rtlil
-	$(MAKE) -C $(SYN_SHELL_DIR) $(ORFS_ARGS) SBD_TOP=sbd_dpd SBD_STAGE=synth \
+	$(MAKE) -j1 -C $(SYN_SHELL_DIR) $(ORFS_ARGS) SBD_TOP=sbd_dpd SBD_STAGE=synth \
 	  SYNTH_BLACKBOXES="$(SYN_UNITS)" SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cost.tcl $(SYN_SHELL)
 
 $(SYN_FULL_DIR)/sbd_dpd.v: $(SYN_SHELL_DIR)/$(SYN_SHELL) $(foreach unit,$(SYN_UNITS),$(call SYN_NETLIST,$(unit))) syn/join_netlists.py
