@@ -21,6 +21,7 @@ DATA = os.path.join(COV, "data")
 BIN = os.path.join(COV, "bin")
 COVER_SV = os.path.join(SHADOW, "dv", "checkers", "sbd_cover.sv")
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
+LOOP_CONFIG = os.path.join(ROOT, "dv", "coverage_loop.vlt")
 BOUND = {"sbd_actuator.v", "sbd_cfr_search.v", "sbd_capture.v", "sbd_sequencer.v"}
 UNITS = [name for name in run.SUITES if name.startswith(("unit_", "loop_"))]
 TARGET = 90.0
@@ -36,6 +37,8 @@ def verilator(real, args):
     sources = {os.path.basename(arg) for arg in args}
     if "sbd_cover.sv" not in sources and sources & BOUND:
         args = args + [COVER_SV]
+    if "tb_loop" in args:
+        args = args + [LOOP_CONFIG]
     if "--binary" not in args:
         return subprocess.call([real, "--coverage-line", "--coverage-user"] + args)
     flag = next((flag for flag in ("--Mdir", "-Mdir") if flag in args), None)
