@@ -171,6 +171,15 @@ against 74.4 CPU seconds for the steadiness calibration), nor did Verilator's
 ``-O3`` (70.1 against 69.4). A build with ``OPT_FAST=-O2`` was stopped after
 11 CPU minutes, so the coverage build keeps the options of the plain one.
 
+What did help is to leave the line counters of the chain datapath (CFR
+search, cancellation and pulse, CORDIC, actuator lanes, history and output)
+out of the closed-loop coverage build only (``dv/coverage_loop.vlt``). The
+top-level cases reach every line of those files on their own, so the report
+is the same, and a closed-loop case runs about 15 to 30 % faster in that
+build (``control_verify_error`` 19.8 and 24.3 against 28.6 and 27.5 CPU
+seconds, alternating runs of the two binaries on a loaded machine). The
+cover points stay in both builds.
+
 The steadiness cases share one calibration run per test run, like the capture
 and bypass edges. It is the same two undisturbed iterations for each of the
 eight cases that place a disturbance, so a test run makes one calibration
