@@ -149,6 +149,9 @@ GATES_CASE.act_output    = dir_bypass_switch
 GATES_CASE.top_glue      = dir_reset_traffic
 GATES_CASE.corr_control  = loop_cases:adapt_tap_sets
 GATES_CASE.corr_z_term   = loop_cases:adapt_tap_sets
+# The steadiness unit takes a case with both a steady and an unsteady verify,
+# so a verdict stuck either way fails it
+GATES_CASE.corr_steady   = loop_steady:steady_after_at_once
 GATES_CASE.capture_ctrl  = loop_cases:adapt_tap_sets
 GATES_CASE.capture_rules = loop_cases:adapt_tap_sets
 GATES_CASE.engine_select = loop_control:control_verify_discard
