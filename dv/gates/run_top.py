@@ -288,29 +288,29 @@ def prepare(args, folder, bench, top, sources):
 
 
 def top_case(args, folder, name):
-    """One case of dv/tests/run.py on the netlist bench, as (error, sim.log)."""
+    """One case of dv/tests/run.py on the netlist bench, as (error, sim.logs)."""
     run.CASES = os.path.join(folder, "cases")
     cases = run.all_cases()
     if name not in cases:
-        return f"unknown case {name}", None
+        return f"unknown case {name}", []
     _, error = run.generate((name, cases[name]))
     if error:
-        return error, None
+        return error, []
     top, sources, rest = captured_build(lambda: run.build(False))
     bench = os.path.join(folder, "tb")
     sources = prepare(args, folder, bench, top, sources)
     binary = timed_build(ROOT, bench, top, sources, *rest)
     if binary is None:
-        return f"testbench build, see {os.path.relpath(folder, ROOT)}/tb/build.log", None
+        return f"testbench build, see {os.path.relpath(folder, ROOT)}/tb/build.log", []
     _, error = run.simulate((name, binary))
-    return error, os.path.join(run.CASES, name, "sim.log")
+    return error, [os.path.join(run.CASES, name, "sim.log")]
 
 
 def loop_case(args, folder, suite, name):
-    """One case of a closed-loop suite on the netlist bench, as (error, sim.log)."""
+    """One case of a closed-loop suite on the netlist bench, as (error, sim.logs)."""
     script = os.path.join(TESTS, f"{suite}.py")
     if not os.path.exists(script):
-        return f"unknown suite {suite}", None
+        return f"unknown suite {suite}", []
     loop.BUILD = os.path.join(folder, "loop")
     top, sources, rest = captured_build(LOOP_BUILD)
     sources = prepare(args, folder, loop.BUILD, top, sources)
@@ -318,10 +318,11 @@ def loop_case(args, folder, suite, name):
 
     # loop.py runs as a module here, since a second copy would build the RTL bench
     argv = sys.argv
+    start = time.time()
     try:
         if suite == "loop":
             if name not in loop.CASES:
-                return f"unknown case {name}", None
+                return f"unknown case {name}", []
             status = loop.run_cases([name], loop.run_case)
         else:
             sys.argv = [script, "--only", name]
@@ -331,25 +332,32 @@ def loop_case(args, folder, suite, name):
         status = stop.code
     finally:
         sys.argv = argv
-    log = os.path.join(loop.BUILD, "cases", name, "sim.log")
-    return (None if status == 0 else f"{suite} exit {status}"), log
+
+    # Some cases run several simulations, each in a folder named after the case
+    # and a suffix. Logs older than this run are left from an earlier one.
+    logs = [os.path.join(loop.BUILD, "cases", name, "sim.log")]
+    logs += sorted(glob.glob(os.path.join(loop.BUILD, "cases", f"{name}_*", "sim.log")))
+    logs = [log for log in logs if os.path.exists(log) and os.path.getmtime(log) >= start]
+    return (None if status == 0 else f"{suite} exit {status}"), logs
 
 
-def activity(log):
-    """Instances on the netlist, instances kept on RTL and output changes, from a sim.log."""
-    on_netlist, on_rtl, changes = [], [], 0
-    if log and os.path.exists(log):
+def activity(logs):
+    """Instances on the netlist, instances kept on RTL and output changes, from the sim.logs."""
+    on_netlist, on_rtl, changes = set(), set(), 0
+    for log in logs:
+        if not os.path.exists(log):
+            continue
         with open(log) as handle:
             for line in handle:
                 words = line.split()
                 if len(words) >= 3 and words[0] == "GATES":
                     if words[1] == "netlist":
-                        on_netlist.append(words[2])
+                        on_netlist.add(words[2])
                     elif words[1] == "rtl":
-                        on_rtl.append(f"{words[2]} ({' '.join(words[3:])})")
+                        on_rtl.add(f"{words[2]} ({' '.join(words[3:])})")
                     elif words[1] == "changes" and len(words) == 4:
                         changes += int(words[3])
-    return on_netlist, on_rtl, changes
+    return sorted(on_netlist), sorted(on_rtl), changes
 
 
 def main():
@@ -376,11 +384,11 @@ def main():
         BUILD_SECONDS.clear()
         suite, _, name = case.rpartition(":")
         try:
-            error, log = (loop_case(args, folder, suite, name) if suite
-                          else top_case(args, folder, name))
+            error, logs = (loop_case(args, folder, suite, name) if suite
+                           else top_case(args, folder, name))
         except SystemExit as stop:
-            error, log = str(stop.code), None
-        on_netlist, on_rtl, changes = activity(log)
+            error, logs = str(stop.code), []
+        on_netlist, on_rtl, changes = activity(logs)
         if not error and not on_netlist:
             error = "no instance took the netlist"
         elif not error and changes < MIN_CHANGES:
