@@ -333,11 +333,10 @@ def loop_case(args, folder, suite, name):
     finally:
         sys.argv = argv
 
-    # Some cases run several simulations, each in a folder named after the case
-    # and a suffix. Logs older than this run are left from an earlier one.
-    logs = [os.path.join(loop.BUILD, "cases", name, "sim.log")]
-    logs += sorted(glob.glob(os.path.join(loop.BUILD, "cases", f"{name}_*", "sim.log")))
-    logs = [log for log in logs if os.path.exists(log) and os.path.getmtime(log) >= start]
+    # A case can run several simulations, each under a name of its own, so we
+    # take every log written since the start. Older logs are from earlier runs.
+    logs = sorted(glob.glob(os.path.join(loop.BUILD, "cases", "*", "sim.log")))
+    logs = [log for log in logs if os.path.getmtime(log) >= start]
     return (None if status == 0 else f"{suite} exit {status}"), logs
 
 
