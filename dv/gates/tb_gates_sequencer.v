@@ -52,7 +52,7 @@ module tb_gates_sequencer;
   wire                            pivot_fail_event;
   wire                            align_fail_event;
   wire                            discard_event;
-  wire [                     1:0] discard_reason;
+  wire [                     2:0] discard_reason;
   wire                            cap_start;
   wire [     `SBD_CAP_BEAT_W-1:0] cap_beats;
   wire                            cap_verify;
