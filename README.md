@@ -132,8 +132,9 @@ cells is laid out at a reduced size or through its sub-modules (Makefile,
 comment above `PNR_UNIT`). The containers (top, chain, actuator, CFR search
 and cancellation, capture, alignment, correlator, solver, table generator and
 engine) hold only instances and wires, so every cell of the block lies in
-one of the units. The units below pass with the present RTL and SDC. Slack
-is in ps, setup at the slow corner and hold at the fast corner.
+one of the units. The units below pass with the present SDC, ten of them at
+the RTL before their last change (known issues, Layout of the remaining
+units). Slack is in ps, setup at the slow corner and hold at the fast corner.
 
 | Unit | Top | Size | Cells | Area (um2) | Unrouted nets | DRC | Setup WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|
