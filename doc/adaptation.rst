@@ -283,10 +283,12 @@ loaded system that the factor approximates. The preconditioner is the
 factor, as for the first solve. A ``REFINED_LOADING`` of zero refines ``A``
 alone and converges to the unloaded least-squares solution.
 
-We load the refinement in the scaled coordinates because one loading in
-unscaled coordinates would load columns whose powers lie up to 64 times
-apart very unevenly. In a review model such a loading missed -60 dB in 21
-of 40 matrices at condition number 1e6.
+The loading term is ``lambda_r·S^-2`` rather than ``lambda_r·I`` because one
+loading in unscaled coordinates would load columns whose powers lie up to 64
+times apart very unevenly. In a review model such a loading missed -60 dB in
+21 of 40 matrices at condition number 1e6. The refinement keeps its vectors
+unscaled and adds the term exactly, as below, which solves the same system as
+a refinement in the scaled coordinates.
 
 Residuals and products are exact. The correlation engine returns
 ``b·2^F - A·V`` for ``V = x0·2^F`` and ``A·V`` for the direction ``V = p``,
