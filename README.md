@@ -83,7 +83,7 @@ below target.
 | `make formal` | SymbiYosys proofs (actuator bank selection, CFR search and allocation, sequencer bound and ownership) |
 | `make mutants` | Runs every row of the mutant table on a copy of the RTL |
 | `make synth SYN_TOP=sbd_chain` | ASAP7 synthesis of one module (here one chain) and timing at both corners |
-| `make synth-full` | Bottom-up ASAP7 synthesis of the whole block: the chain and the engine once each, the top with both as black boxes, the netlists joined (four instances of the one chain netlist) and timed at both corners, with a summary |
+| `make -j2 synth-full` | Bottom-up ASAP7 synthesis of the whole block: the chain and the engine once each, the top with both as black boxes, the netlists joined (four instances of the one chain netlist) and timed at both corners, with a summary. About 78 minutes here with the two units side by side, and 13 GiB for the timing of the whole block |
 | `make pnr` | Layout of the units listed in the Makefile, one after the other, and a summary of their reports |
 | `make pnr-unit UNIT=regs PNR_STEP=synth`, `make pnr-sta UNIT=regs` | Synthesis of one layout unit, and timing of its netlist at both corners before placement |
 | `make gates` | Gate-level reset check from X in Icarus, with the routed register block and sequencer where their layouts have finished |
@@ -115,10 +115,11 @@ OpenROAD flow and run outside CI.
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived (the row drawn after a line of the solver readback changed was run alone) | `make mutants` |
 | Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make -j formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
-| One chain, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +656 ps, 676,630 cells, 90,048 um2 with 28 macros | `make synth SYN_TOP=sbd_chain` |
-| Same, hold at the fast corner | no negative hold slack | -1.5 ps at the delay-line macro inputs, before hold repair | `make synth SYN_TOP=sbd_chain` |
+| Whole block, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +139.6 ps (an APB input into a correlator lane file), 3,943,493 cells, 539,620 um2 with 184 macros | `make synth-full` |
+| Same, hold at the fast corner | no negative hold slack | -1.5 ps at the write-data inputs of the CFR delay-line macros, before hold repair (the `cfr_subtract` layout, which holds that macro, closes hold at +6.7 ps) | `make synth-full` |
+| One chain, same run | no negative setup slack | +865.5 ps setup, -1.5 ps hold (the same macro inputs), 675,353 cells, 90,098 um2 with 28 macros | `make synth-full` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells | `make synth SYN_TOP=sbd_solver` |
-| Adaptation engine, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +144 ps, hold +4.5 ps at the fast corner, 1,201,956 cells, 174,355 um2 with 72 macros | `make synth SYN_TOP=sbd_engine` |
+| Adaptation engine, same run | no negative setup slack | +150.7 ps setup, +4.5 ps hold at the fast corner, 1,224,529 cells, 177,042 um2 with 72 macros | `make synth-full` |
 | Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 47 of the 60 units pass with the present SDC (table below), 37 of them at the present RTL and 10 at the RTL before their last change; the other 13 are not yet laid out | `make pnr` |
 | Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top level and actuator | `make gates` |
 | Top-level case with a routed unit netlist in place of its RTL | bit-exact | 43 of the 46 units laid out pass their case, one at a time; `cfr_subtract`, `xcorr` and `cfr_pulse` are laid out at a reduced size and cannot stand in. Units laid out before the last RTL changes of other units ran against the RTL of that time | `make gates-layouts`, `make gates-top` |
@@ -203,9 +204,8 @@ clock root, and has not been run again since.
 | Loading of the closed-loop control cases | The configure step shared by most closed-loop control cases writes `LOADING` 2, the reset value before it was raised to 8, so those cases run the factor at 2 and the refinement at the reset 8. They judge control outcomes against the model at those settings, but carry the pivot risk of a loading of 2 that the reset value removes. |
 | Checks weaker than their figures | `unit_solver` prints the refined error at the reset loadings against the loaded system (-114.3 dB at 1e6) but only checks that refinement does not make it worse. `verify_refined_tables` checks that each rollback is justified and cannot fail on a refinement of the unloaded matrix. `adapt_solution` checks the refinement figure on its last run only. `settings_margin` prints the error ratios of its two runs without checking them again. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
-| Full-block synthesis | Not finished. The first two attempts synthesized the whole block in one run and were stopped after 70 and 110 minutes. The third builds it bottom-up (`make synth-full`): the chain and the engine once each, the top with both as black boxes, then the three netlists joined and timed with OpenSTA. The target, the join and the summary ran end to end on stand-in unit netlists, and the top with black boxes synthesizes to 17,552 cells. The chain synthesis at the present chain RTL had not finished after about two hours here, with a layout and the test runs beside it, and the engine synthesis was stopped because the engine RTL changed meanwhile, so no full-block figure exists yet. A stand-in of 3.6 million cells needed 11.5 GiB and 10 minutes in OpenSTA, so the whole block should fit in memory. |
 | Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 40 to 60 minutes here beside the test runs, and only one runs at a time, so 13 of the 60 units have not been laid out with the present SDC: `corr_operands`, `solver_vec`, `corr_basis`, `corr_lane`, `align_gain`, `pass_core`, `act_lane`, `cfr_gen`, `coef_store`, `cfr_peak`, `corr_sums`, `reader` and `corr_steady`. Each of the first twelve was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner (`solver_vec` +619 ps and `corr_operands` +1,042 ps after their readback registers). Units whose RTL changed after their layout, and whose figures in the table are therefore from the earlier RTL: `engine_regs` and `sequencer` (the unsteady counter and reason), `solver_cache` (the operand index output removed), and `align_ctrl`, `capture_rules`, `corr_control`, `corr_readback`, `solver_load`, `pass_scale` and `solver_update` (the longer verify, the steadiness check and the registered readback). One unit passed with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
-| Synthesis figures from before the layout split | The chain, solver and engine figures above were measured before the large modules were split into sub-modules for layout, and before the taps of each actuator were carried with the beat (144 more flops per chain) and the verify, shadow-bank and alignment rules gained their few gates. Later changes add a few flops (the window carried with each CFR block, the loading held through solve, the busy state of the buffer read) and stop paths in the sequencer. These three have not been synthesized again. |
+| Hold before placement | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout, whose hold repair closes the same path in the `cfr_subtract` unit at +6.7 ps. The whole block has not been laid out. |
 | Formal depth | The sequencer bound of 296 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries, the unsteady retry included), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. |
 | Outputs gated by the reset input | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
