@@ -160,6 +160,44 @@ cases) run one case per suite for the same reason. Every build, suite and
 top-level case writes a line with its CPU and wall time to
 ``build/timing.txt``, and the run ends with the totals and the longest runs.
 
+In a CI run pinned to two cores, ``make test COVERAGE=1`` took 130.5 CPU
+minutes, nearly all of it in the closed-loop simulations, which dominate
+every build step by far:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - CPU minutes
+   * - Other closed-loop suites (control, corner, capture, settings edges, outcomes)
+     - 29.9
+   * - Stop cases
+     - 18.6
+   * - Review cases
+     - 16.1
+   * - Steadiness cases
+     - 14.1
+   * - ``loop_adapt``
+     - 11.4
+   * - Closed-loop soaks
+     - 11.0
+   * - Guard cases
+     - 8.4
+   * - Top-level cases
+     - 7.0
+   * - Lane rotations
+     - 5.3
+   * - Bench builds
+     - 5.1
+   * - Settings cases
+     - 4.6
+   * - Unit benches, model checks, CFR figures
+     - 2.7
+
+Each of these rows runs every case once. The longest single run is
+``loop_adapt`` (about 11 CPU minutes), so more cores shorten the step until
+about 12 of them.
+
 ``make test COVERAGE=1`` runs the same cases once each in the coverage build
 and prints both the verdicts and the coverage report, which is what CI runs.
 ``make test`` and ``make coverage`` still work alone. The coverage build runs
