@@ -119,10 +119,10 @@ OpenROAD flow and run outside CI.
 | Whole block, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +139.6 ps (an APB input into a correlator lane file), 3,943,493 cells, 539,620 um2 with 184 macros | `make synth-full` |
 | Same, hold at the fast corner | no negative hold slack | -1.5 ps at the write-data inputs of the CFR delay-line macros, before hold repair (the `cfr_subtract` layout, which holds that macro, closes hold at +6.7 ps) | `make synth-full` |
 | One chain, same run | no negative setup slack | +865.5 ps setup, -1.5 ps hold (the same macro inputs), 675,353 cells, 90,098 um2 with 28 macros | `make synth-full` |
-| Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells | `make synth SYN_TOP=sbd_solver` |
 | Adaptation engine, same run | no negative setup slack | +150.7 ps setup, +4.5 ps hold at the fast corner, 1,224,529 cells, 177,042 um2 with 72 macros | `make synth-full` |
+| Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells | `make synth SYN_TOP=sbd_solver` |
 | Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 47 of the 60 units pass with the present SDC (table below), 37 of them at the present RTL and 10 at the RTL before their last change; the other 13 are not yet laid out | `make pnr` |
-| Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top level and actuator | `make gates` |
+| Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top level and actuator, at the RTL of the sequencer layout (before the unsteady counter); not run again since | `make gates` |
 | Top-level case with a routed unit netlist in place of its RTL | bit-exact | 43 of the 47 units laid out pass their case, one at a time; `cfr_subtract`, `xcorr` and `cfr_pulse` are laid out at a reduced size and cannot stand in. The outputs of the `align_taps` netlist change only 3 or 4 times in the two cases tried (`adapt_tap_sets`, `capture_align_kept`), below the activity check of the run, so it fails that check and is not judged. Units laid out before the last RTL changes of other units ran against the RTL of that time | `make gates-layouts`, `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
