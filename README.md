@@ -203,16 +203,16 @@ clock root, and has not been run again since.
 | Verify spread on a chain with index shift 1 | With the 4,096-sample verify window, unchanged tables exceed the reset margin of 0.578 in 0.38 % of verify pairs over all chains and in 1.42 % on the chain with index shift 1, whose three standard deviations need 0.861 (the field now holds it). Tables two times worse pass the verify 2.9 to 4.5 % of the time on the other chains and 12.6 % on that chain (adaptation description, Verify margin; `python3 dv/tests/loop_verify.py --spread`). The spread model runs at a `LOADING` of 2, the reset value before the loading was raised to 8, and has not been run at 8. |
 | ACLR margin after eight iterations | Chain 2 ends eight iterations at -45.11 dBc in its lower adjacent channel, 0.11 dB inside the target, so a small change of the bench or the loop can make that check of `loop_adapt` fail. After four iterations every chain has at least 1.05 dB of margin. |
 | Loading of the closed-loop control cases | The configure step shared by most closed-loop control cases writes `LOADING` 2, the reset value before it was raised to 8, so those cases run the factor at 2 and the refinement at the reset 8. They judge control outcomes against the model at those settings, but carry the pivot risk of a loading of 2 that the reset value removes. |
-| Checks weaker than their figures | `unit_solver` prints the refined error at the reset loadings against the loaded system (-114.3 dB at 1e6) but only checks that refinement does not make it worse. `verify_refined_tables` checks that each rollback is justified and cannot fail on a refinement of the unloaded matrix. `adapt_solution` checks the refinement figure on its last run only. `settings_margin` prints the error ratios of its two runs without checking them again. |
+| Checks weaker than their figures | `unit_solver` prints the refined error at the reset loadings against the loaded system (-114.3 dB at 1e6) but only checks that refinement does not make it worse. `verify_refined_tables` checks that each rollback is justified and cannot fail on a refinement of the unloaded matrix. `adapt_solution` checks the refinement figure on its last run only. `settings_margin` prints the error ratios of its two runs without checking them again. The `loop_review_worse_*` cases take the capture before the commit to be the same in their two runs, which they check only through the alignment registers and the step times. In the review cases whose capture after the commit is steady the compare itself is not judged, the edge runs place a disturbance 96 samples into the first or last segment only, and the partial solution reads all start at even word indices. The saturation of `DISCARD_UNSTEADY` and a write that meets a count are not tested directly (the counter shares its logic with the other four). Only the closed-loop cases show that the solver's vector is in place in the cycle the correlator starts. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
 | Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 40 to 60 minutes here beside the test runs, and only one runs at a time, so 13 of the 60 units have not been laid out with the present SDC: `corr_operands`, `solver_vec`, `corr_basis`, `corr_lane`, `align_gain`, `pass_core`, `act_lane`, `cfr_gen`, `coef_store`, `cfr_peak`, `corr_sums`, `reader` and `corr_steady`. Each of the first twelve was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner (`solver_vec` +619 ps and `corr_operands` +1,042 ps after their readback registers). Units whose RTL changed after their layout, and whose figures in the table are therefore from the earlier RTL: `engine_regs` and `sequencer` (the unsteady counter and reason), `solver_cache` (the operand index output removed), and `align_ctrl`, `capture_rules`, `corr_control`, `corr_readback`, `solver_load`, `pass_scale` and `solver_update` (the longer verify, the steadiness check and the registered readback). One unit passed with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
 | Hold before placement | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout, whose hold repair closes the same path in the `cfr_subtract` unit at +6.7 ps. The whole block has not been laid out. |
 | Formal depth | The sequencer bound of 296 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries, the unsteady retry included), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
-| Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. |
+| Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. The `sbd_rsqrt` of the table generator (`IN_W` 44) has no layout unit, so its RTL always stays in place. |
 | Outputs gated by the reset input | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
 | Feedback transient during a verify | The verify checks that the feedback is steady over its 16 segments of 256 samples, so a gain step or dropout inside a verify capture before the commit is discarded and retried, and one after the commit rolls back at once (`loop_steady_*`, `loop_review_*`, `loop_guard_feedback_step`). Unsteady tries count in `DISCARD_UNSTEADY` alone. At the reset `STEADY_RHO` a -1 dB step that leaves fewer than about 105 samples of the window at the other gain is not caught, and a -1 dB step 96 samples into the first or last segment reads as steady (`loop_review_step_1db_*`). Strongly compressed tables also read as unsteady, so a chain started from poor tables can be skipped before the commit unless software raises or clears `STEADY_RHO` (adaptation description, Steadiness). |
 | Capture held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the capture of its chain back until the point passes (about 6.5 s), and in continuous mode the other chains wait meanwhile. A stop ends this wait, the hold-off between tries and the wait of generate for such a commit at once (`loop_guard_commit_wait`, `loop_edge_stop_holdoff`, `loop_guard_commit_stop`). |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 1,454 beats. |
-| Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. |
+| Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. The check does not see the options that the coverage wrapper adds, so a coverage build left from an older wrapper can be reused. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
 | CFR figures from the model output | `cfr_target_figures` measures the model's DAC output, which `cfr_target` shows equal to the RTL's DAC bus in every cycle of the same record. The RTL output itself is not dumped for the figures. |
