@@ -113,7 +113,7 @@ OpenROAD flow and run outside CI.
 | One iteration in the closed loop | 250,000 cycles or less | 233,502 cycles at most | `make test` (`loop_adapt`) |
 | RTL line and branch coverage | 90 % | 99.4 % lines, 99.1 % branches, 50 of 50 cover points | `make test COVERAGE=1` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
-| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 78 min on 2 cores (lint 0:19, elab 0:16, formal 1:00, mutants 9:29, test 67:09, 130.5 CPU minutes in the test step), 31 min on 6 cores (mutants 4:21, test 25:26), both pinned with `taskset`, every case once, 186 passed and 1 known failure | `.ci/run` |
+| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 78 min on 2 cores (lint 0:19, elab 0:16, formal 1:00, mutants 9:29, test 67:09, 130.5 CPU minutes in the test step), 31 min on 6 cores (mutants 4:21, test 25:26), 28 min on 8 cores (lint 0:15, elab 0:14, formal 0:56, mutants 3:54, test 22:23), pinned with `taskset`, every case once, 186 passed and 1 known failure in each | `.ci/run` |
 | Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make -j formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
 | Whole block, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +139.6 ps (an APB input into a correlator lane file), 3,943,493 cells, 539,620 um2 with 184 macros | `make synth-full` |
