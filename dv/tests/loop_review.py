@@ -16,6 +16,8 @@ import loop_steady as st
 import loop_verify as lv
 from cases_header import load_header
 from loop_irq import wait_step
+from loop_loading import db
+from loop_outcomes import mem_addr
 
 am = lc.am
 H = load_header()
@@ -27,14 +29,6 @@ ROLLED = H.SBD_IRQ_ITER_DONE | H.SBD_IRQ_ROLLBACK
 # Steps 8 to 11 have bit 3 set and verify before (7) has not. The skip field is in the
 # mask because a skipped try can pass through decide between two polls.
 PAST_VERIFY_BEFORE = 0x8 | H.SBD_SEQ_STATUS_SKIP_MASK
-
-
-def mem_addr(chain, memory, word=0):
-    return chain << H.SBD_MEM_ADDR_CHAIN_SHIFT | memory << H.SBD_MEM_ADDR_MEM_SHIFT | word
-
-
-def db(value):
-    return 20 * math.log10(max(value, 1e-30))
 
 
 def engine_bits(regs):
