@@ -253,7 +253,7 @@ def reference(groups, check):
 CALIBRATION = "steady_calibration"
 
 
-def run_calibration(binary, name):
+def run_calibration(binary):
     """The undisturbed reference, run once a test run and shared by the cases that ask."""
     script = calibration_script()
 
@@ -373,7 +373,7 @@ def disturbance_case(kind, side):
     run = before_run if side == "before" else after_run
 
     def case(binary, name):
-        found, failures = run_calibration(binary, name)
+        found, failures = run_calibration(binary)
         if found is None:
             return failures or ["calibration"]
         for position, fraction in POSITIONS.items():
@@ -392,7 +392,7 @@ def disturbance_case(kind, side):
 
 
 def short_dropout_case(binary, name):
-    found, failures = run_calibration(binary, name)
+    found, failures = run_calibration(binary)
     if found is None:
         return failures or ["calibration"]
     burst = placed(found["reference"], "before", SHORT_AT, SHORT_DROPOUT,
@@ -405,7 +405,7 @@ def short_dropout_case(binary, name):
 
 def at_once_case(binary, name):
     """A -10 dB step in the middle of verify after, with tries and hold-off to spare."""
-    found, failures = run_calibration(binary, name)
+    found, failures = run_calibration(binary)
     if found is None:
         return failures or ["calibration"]
     burst = placed(found["reference"], "after", position_sample(0.5), LONG,

@@ -410,7 +410,12 @@ SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_steady.py", "--on
 SUITES.update({f"loop_{name}": [sys.executable, "dv/tests/loop_loading.py", "--only", name]
                for name in ("loading_solve", "loading_refine", "refined_loading_solve",
                             "refined_loading_refine", "solution_pivot_zero")})
-SUITES.update({f"loop_review_{name}": [sys.executable, "dv/tests/loop_review.py", "--only", f"review_{name}"] for name in "budget readback loading_edge all_tries step_1db_before step_1db_after step_10db_before step_10db_after dropout_before dropout_after dropout_short_after worse_2x worse_3x".split()})
+SUITES.update({f"loop_review_{name}": [sys.executable, "dv/tests/loop_review.py", "--only",
+                                        f"review_{name}"]
+               for name in ("budget", "readback", "loading_edge", "all_tries", "step_1db_before",
+                            "step_1db_after", "step_10db_before", "step_10db_after",
+                            "dropout_before", "dropout_after", "dropout_short_after",
+                            "worse_2x", "worse_3x")})
 
 
 # The suites that run longest start first, in this order
