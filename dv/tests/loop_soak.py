@@ -16,6 +16,7 @@ sm = loop.sm
 wf = loop.wf
 H = load_header()
 MAX32 = 0xFFFFFFFF
+DISCARD_NAMES = "/".join(name.upper() for name in li.DISCARDS)
 PERIOD = loop.PERIOD
 
 # Iteration bound: the 250,000-cycle total of the adaptation description at
@@ -269,9 +270,7 @@ class LoopSoak:
                                ("status", H.SBD_REG_SEQ_STATUS)):
                 e.read(self.hold(results), addr, label=(tag, name))
                 results += 2
-            for position, addr in enumerate((H.SBD_REG_DISCARD_TDD, H.SBD_REG_DISCARD_OBS,
-                                             H.SBD_REG_DISCARD_CLIP, H.SBD_REG_DISCARD_LOWPWR,
-                                             H.SBD_REG_DISCARD_UNSTEADY)):
+            for position, addr in enumerate(li.DISCARDS.values()):
                 e.read(self.hold(results), addr, label=(tag, f"discard{position}"))
                 results += 2
             cleared = int(rng.integers(0, 32)) << 16
@@ -468,7 +467,7 @@ def check_epochs(soak, found, check):
             check(f"{tag}/reset_idle", after == 0, f"{text}, SEQ_STATUS {after:08x}")
             discarded = 0
             continue
-        discards = [reads[f"discard{k}"][0][1] for k in range(5)]
+        discards = [reads[f"discard{k}"][0][1] for k in range(len(li.DISCARDS))]
         new = sum(discards) - discarded
         discarded = 0 if plan["reset"] else sum(discards)
         irq = reads["irq"][0][1]
@@ -483,7 +482,7 @@ def check_epochs(soak, found, check):
             idle = f"idle at the poll {ended - plan['last']} cycles after {since}"
         print(f"  {tag}: {text}, bound {plan['bound']}, {idle}, "
               f"{li.names(irq & li.ENGINE) or 'no event'}, ITER_CYCLES {cycles}, "
-              f"{new} new discards (TDD/OBS/CLIP/LOWPWR/UNSTEADY now {discards})")
+              f"{new} new discards ({DISCARD_NAMES} now {discards})")
         # A chain is skipped only after every try of a capture was discarded
         if irq & H.SBD_IRQ_SKIPPED:
             check(f"{tag}/skip_tries", new >= plan["tries"],
