@@ -505,6 +505,10 @@ def rsqrt(x):
     return y, pair + 1
 
 
+def _clamp_mantissa(value):
+    return min(max(value, MANT_MIN), MANT_MAX)
+
+
 def loaded_mantissas(A, loading):
     """Q2.15 mantissas of S A S with the diagonal loaded, as the load unit writes them.
 
@@ -524,15 +528,11 @@ def loaded_mantissas(A, loading):
             pair = []
             for part in (value.real, value.imag):
                 wide = min(max((int(part) << 16) >> steer, -(1 << 18)), (1 << 18) - 1)
-                pair.append(min(max((wide + 1) >> 1, MANT_MIN), MANT_MAX))
+                pair.append(_clamp_mantissa((wide + 1) >> 1))
             if row == col:
                 pair = [min(pair[0] + int(loading), MANT_MAX), 0]
             mantissas[row, col] = tuple(pair)
     return mantissas
-
-
-def _clamp_mantissa(value):
-    return min(max(value, MANT_MIN), MANT_MAX)
 
 
 def factor(mantissas, size=COLUMNS):
