@@ -13,6 +13,7 @@ sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "mod
 
 import loop  # noqa: E402
 import loop_verify as lv  # noqa: E402
+from loop_cases import signed  # noqa: E402
 import sbd_aclr as sa  # noqa: E402
 import sbd_adapt_model as am  # noqa: E402
 
@@ -27,10 +28,6 @@ REFINE_STEPS = 12
 
 def address(row, col):
     return row * N - row * (row - 1) // 2 + col - row
-
-
-def signed(value, width):
-    return value - (1 << width) if value >> (width - 1) else value
 
 
 def mantissa_pair(word):
