@@ -152,7 +152,8 @@ APB
 ---
 
 The APB4 slave answers every transfer with zero wait states: ``pready`` is
-high in the access phase of every transfer, except in reset. Read data is
+high in the access phase of every transfer, except in reset and in the one
+case of a transfer held through a reset, given below. Read data is
 taken in the setup phase, and ``prdata`` is zero in the access phase of a
 write. A write takes effect at the rising edge that ends its access phase. If
 that access phase is in cycle ``C``, the new value is seen by the logic from
@@ -164,6 +165,16 @@ high and takes effect like any other transfer, and so does a transfer whose
 setup phase is in the first cycle after reset. Note that the read data of
 the first kind is taken in the reset cycle, so it is the reset value only
 when ``rst_n`` has been low for at least two cycles.
+
+A master whose transfer is in its access phase when a reset comes, or whose
+setup phase falls in any reset cycle but the last, sees ``pready`` low and
+holds the access phase until reset ends. Such a transfer is carried out with
+one wait state. In the first cycle after reset ``pready`` is low and the
+transfer is decoded as in a setup phase, so a read returns the register's
+value in that cycle. In the second cycle after reset the transfer completes
+with ``pready`` high and takes effect like any other, and a write is a write
+at that cycle. In general, an access phase outside reset that does not
+directly follow its setup phase gets this one wait state.
 
 A transfer answers ``pslverr`` and changes nothing when:
 
