@@ -146,7 +146,13 @@ initialises it still names the chain of the last iteration.
 Every select step waits ``SETTLE`` cycles, also when ``m_obs_sel`` already
 names the chain. When no commit of the chain is pending, the first beat of
 the main capture is the one on ``m_dac_data`` in cycle ``M + SETTLE + 20``,
-where ``M`` is the cycle in which ``m_obs_sel`` takes the chain.
+where ``M`` is the cycle in which ``m_obs_sel`` takes the chain. The first
+beat of the verify capture before the commit is the one on ``m_dac_data`` 19
+cycles after the first cycle of verify before, and that of the capture after
+the commit is the one ``SETTLE + 21`` cycles after the cycle in which
+``SETTLE`` is read after the swap (``n + 5`` for a swap in beat ``n``). These
+two hold for the first try, because no other commit of the chain can be
+pending then.
 
 APB
 ---
@@ -157,7 +163,10 @@ case of a transfer held through a reset, given below. Read data is
 taken in the setup phase, and ``prdata`` is zero in the access phase of a
 write. A write takes effect at the rising edge that ends its access phase. If
 that access phase is in cycle ``C``, the new value is seen by the logic from
-cycle ``C + 1``. This is called a write at ``C`` below.
+cycle ``C + 1``. This is called a write at ``C`` below. A write is accepted
+or refused on the state of cycle ``C``, so a ``COMMIT`` in the cycle in which
+a pending swap takes place is refused, because the commit still reads as
+pending there.
 
 A transfer whose setup phase is in the last cycle of reset has its access
 phase in the first cycle after reset. It completes there with ``pready``
@@ -418,7 +427,7 @@ description.
      - ``MU``
      - RW
      - 0x8000
-     - ``[15:0]`` update step, Q1.15
+     - ``[15:0]`` update step, unsigned Q1.15 (0x8000 is 1.0)
    * - 0x068
      - ``REFINE``
      - RW
@@ -488,7 +497,8 @@ description.
      - ``MEM_ADDR``
      - RW
      - 0
-     - ``[15:0]`` word index, ``[19:16]`` memory, ``[21:20]`` chain
+     - ``[15:0]`` word index, ``[19:16]`` memory, ``[21:20]`` chain, ignored for
+       memories 0, 1, 2, 5 and 6
    * - 0x0D4
      - ``MEM_DATA``
      - RW
@@ -496,11 +506,14 @@ description.
      - 32-bit word at ``MEM_ADDR``, which then increments
 
 ``MEM_DATA`` reaches the memories below a 32-bit word at a time, lowest word
-first, with sign-extended 18-bit coefficient parts. An accumulator item is the
+first. In memories 3 to 5 word ``2i`` holds the I part of item ``i`` and word
+``2i + 1`` its Q part. A coefficient write keeps bits ``[17:0]`` of the word,
+and a read returns the 18-bit part sign-extended. An accumulator item is the
 96-bit real part in words 0 to 2 and the 96-bit imaginary part in words 3 to
 5, in two's complement. A solution item holds a 28-bit I mantissa in bits
 ``[27:0]``, a 28-bit Q mantissa in bits ``[55:28]`` and an unsigned exponent
-``E`` in bits ``[61:56]``, for the value ``mantissa·2^-E``. Items 0 to 23
+``E`` in bits ``[61:56]``, for the value ``mantissa·2^-E`` in coefficient
+units, where 1.0 is the identity coefficient (16384 in Q4.14). Items 0 to 23
 are ``dc`` and items 24 to 47 are ``x0``. Both read as zero after a solve
 that ended with ``PIVOT_FAIL``, until the next solve. The pending
 coefficients stay readable after a stop has discarded them, until the next
@@ -538,8 +551,11 @@ consistent vector reads it while the chain is not owned.
      - 8,193
      - read while the engine is idle
    * - 2
-     - Accumulators in the correlation engine readback order, 326 items
-       (``A``, ``b``, ``Ee`` and ``Ez``)
+     - Accumulators, 326 items: ``A_ij`` for ``i <= j`` row by row (``A_0,0``
+       to ``A_0,23``, then ``A_1,1`` onwards), then ``b_0`` to ``b_23``, then
+       ``Ee`` and ``Ez``. From the first verify pass of an iteration until the
+       next correlate, items 324 and 325 hold ``E`` and ``X`` of the last verify
+       pass in their real parts instead
      - 6
      - 1,956
      - read while the engine is idle
@@ -606,7 +622,8 @@ dropped (``GAIN_LIMIT`` = 0x10000 writes 0):
   of its generate step to the last cycle of decide, or during initialise.
 
 Initialise is covered by every rule above that names an iteration, because it
-owns its chain in the same way.
+owns its chain in the same way. An initialise of a chain whose commit is
+pending waits for that swap before it writes the shadow bank.
 
 A read of memories 0, 1, 2, 5 or 6 is also refused when the engine is busy
 in the cycle before its setup phase, so one whose setup phase falls in the
@@ -621,14 +638,19 @@ software commit for the chain under capture is held, with its point and
 lane, until the capture try has ended, and counts as pending meanwhile. It
 is then taken as a ``COMMIT`` written in the first cycle after the try (the
 first cycle of align, or of the hold-off before the next try), so if its
-point has passed by then, it is a late commit. A capture starts
+point has passed by then, it is a late commit. A try runs from the cycle
+before its first beat is on ``m_dac_data`` to the sixth cycle after its last
+beat is, so the first cycle after a main capture try is the cycle of its
+first beat plus 2,737. A capture starts
 only when the chain has had no commit pending at the actuator for 16 cycles.
 A commit written in these 16 cycles is held as above and does not delay the
 capture, because it reaches the actuator only after the capture try has
 ended. A ``RETRY`` count of zero gives one try. A stop written while a
 capture waits for these 16 cycles, or in the hold-off before a further try,
 ends the iteration at once without that try, and a held software commit is
-then taken in the first cycle after the wait.
+then taken in the first cycle after the wait. A stop written two cycles
+before the first beat of the try, or later, finds the try running, and the
+try runs to its end.
 
 An iteration that ends early, by a skipped main capture, a failed
 alignment of the main capture or a pivot failure, raises its status bit but
@@ -932,7 +954,7 @@ three lanes of the chain, marks that bank as loaded, and increments
 ``TBL_ADDR[8:0]`` (entry, then table, wrapping within the chain). It answers
 ``pslverr`` and stores nothing, without incrementing, while the chain has a
 commit pending. Table contents cannot be read back. ``TBL_GAIN`` and
-``TBL_SLOPE`` read back the last value written.
+``TBL_SLOPE`` read back their last accepted value.
 
 The active bank is named by ``ACT_STATUS[0]``, which is 0 after reset. The
 RAM contents are not reset, so both banks are marked not loaded after reset.
@@ -1002,6 +1024,10 @@ active again.
 ``COMMIT_BEAT`` can be written while a commit of the chain is pending. The
 pending commit keeps the point it was requested with, and the new value is
 used by the next ``COMMIT`` write.
+
+A swap of the engine is never late. It takes place at the point (beat
+counter of its request cycle plus ``COMMIT_LEAD``, lane 0), also for a lead
+of 0, and raises no ``LATE_COMMIT``.
 
 Reset
 -----
