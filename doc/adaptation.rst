@@ -24,22 +24,22 @@ Iteration
      - Budget (cycles)
    * - select
      - ``m_obs_sel`` names the chain, then the engine waits ``SETTLE`` cycles
-     - 512
+     - ``SETTLE`` + 2
    * - capture
      - 2,731 beats of ``z`` and ``y`` written in the same cycles
-     - 2,731
+     - 2,756 a try
    * - align
      - integer delay, fraction, gain and DC
      - 15,000
    * - correlate
      - Gram pass over the 7,680-sample window, 22 cycles a sample
-     - 169,000
+     - 169,200
    * - solve
      - conversion to block floating point, loading, Cholesky, substitutions
      - 7,000
    * - refine
      - preconditioned conjugate gradient with exact products
-     - 17,000
+     - 22,400 for 12 steps
    * - generate
      - 8 tables x 65 points, clamp, shadow write
      - 2,000
@@ -48,17 +48,23 @@ Iteration
        steadiness sums over 4,096 samples at 2 cycles a sample
      - 14,500
    * - commit
-     - swap at beat counter plus ``COMMIT_LEAD``
-     - 256
+     - swap at beat counter plus ``COMMIT_LEAD``, then ``SETTLE`` cycles
+     - ``COMMIT_LEAD`` + ``SETTLE`` + 8
    * - verify after
      - as verify before, on the new tables
      - 14,500
    * - decide
      - keep, or swap back and restore the previous coefficients
-     - 300
+     - 210, or 210 + ``COMMIT_LEAD`` with the swap back
    * - total
      - target 250,000
-     - about 245,000
+     - 248,728 at the reset settings with a rollback
+
+Each step meets its figure in the three iterations of ``loop_review_budget``
+(``SETTLE`` and ``COMMIT_LEAD`` at reset, one try of each capture, and all 12
+refinement steps in the first two). In those iterations correlate takes
+169,123 cycles, the 12 refinement steps 22,301, decide 202, or 272 with the
+swap back, and a whole iteration 240,726 to 244,872.
 
 Capture
 -------
@@ -76,7 +82,9 @@ the same beats instead (the beat that reaches ``m_dac_data`` in that cycle,
 before the actuator), so ``x`` and ``z`` share a time base.
 
 The buffers hold the last capture, whether it was kept or discarded, until
-the next capture writes them. A verify capture writes words 0 to 1,453 only,
+the next capture writes them. A ``y`` word of a capture cycle in which
+``s_axis_obs_tvalid`` was low holds the ``s_axis_obs_tdata`` of that cycle,
+as any other word does. A verify capture writes words 0 to 1,453 only,
 so the later words still hold the main capture.
 
 Discard rules
@@ -112,8 +120,10 @@ is set in the cycle that gives the beat its name. After a write at ``C``
 that sets bypass, this holds for the beats named ``C + 1`` or later. We discard these
 captures because the verify compares ``y`` with ``x``, and a bypassed output
 matches ``x`` whatever the tables hold, so the verify would keep any tables.
-They are counted in ``DISCARD_TDD``. A main capture in bypass is valid,
-because the first tables are normally learned in bypass.
+They are counted in ``DISCARD_TDD``. A main capture in bypass is valid, but
+its iteration rolls back unless bypass is cleared before the verify
+captures. A chain is therefore initialised, or loaded and taken out of
+bypass, before its first iteration.
 
 A discarded capture is retried after the hold-off in ``RETRY[31:16]``, at
 most ``RETRY[3:0]`` times in all, after which the chain is marked skipped for
@@ -170,6 +180,10 @@ capture from ``mu`` (``t = mu / 2^16``):
      - ``(t + 1)t(t - 1)/6``
 
 Each coefficient is held as an 18-bit value in Q2.16 and is readable. The
+taps go through intermediate roundings, and a run of ``sbd_align_taps`` over
+all 65,536 values of ``mu`` puts a held tap at most 0.5018 LSB from its exact
+value. For 205 of these values one or two taps are one LSB off the nearest
+Q2.16 value, which is the value the adaptation model holds. The
 interpolated sample keeps two fractional bits of the feedback counts,
 ``y'(n) = (sum of h_k·y(n + D_int + k) + 2^13) >> 14`` per part, as an 18-bit
 value.
@@ -242,7 +256,8 @@ Sums
 Over the window ``W`` of the 7,680 samples ``n = 8 .. 7687``:
 
 - ``e(n) = clamp18((sum over j of u_j(n)·c_j - z(n)·2^14 + 2^13) >> 14)``,
-  with the current coefficients ``c`` (18-bit Q4.14 parts)
+  with the current coefficients ``c`` (18-bit Q4.14 parts), where the sum
+  leaves out the columns of masked tables
 - ``A_ij = sum over W of conj(u_i(n))·u_j(n)`` for ``i <= j`` (300 entries)
 - ``b_i = sum over W of conj(u_i(n))·e(n)``
 - ``Ee = sum over W of |e(n)|^2`` and ``Ez = sum over W of |z(n)|^2``
@@ -310,9 +325,9 @@ solve or refine therefore takes effect at the next iteration.
 The unrefined error ``|x0 - x_final| / |x_final|`` is reported.
 
 The pending coefficients are ``c_pending = c - (MU / 2^15)·dc``, rounded to
-Q4.14 and saturated. They become current only when their swap is requested,
-and the previous current vector is kept for rollback. A stop before the
-commit discards them.
+the nearest Q4.14 step with halves rounded up, then saturated to 18 bits.
+They become current only when their swap is requested, and the previous
+current vector is kept for rollback. A stop before the commit discards them.
 
 The first solve agrees with a float64 solution of the same scaled
 and loaded system to within ``kappa·2^-15`` relative norm error, where
@@ -775,6 +790,7 @@ Sequencer
 
 The sequencer runs the steps above for each enabled chain in round-robin
 order. Its modes are idle, a single iteration on one chain, and continuous.
+Continuous mode starts with the lowest chain of the mask.
 Initialise writes the tables of the current coefficients into the shadow
 bank, swaps, then writes the new shadow bank, so both banks end equal and
 the active bank is never written. A stop request takes effect at the next
