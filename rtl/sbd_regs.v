@@ -3,12 +3,13 @@
 `include "sbd_regs_sel.vh"
 
 // APB4 register block with the per-chain settings, counters and interrupt.
-// We decode the address and capture the read data in the setup phase, then
-// check the access rules against the state of the access-phase cycle and
-// write at the edge that ends it, so pready and pslverr never wait. Table
-// and pulse writes leave here as one-cycle strobes to the chains. Engine
-// registers answer through the engine port, and the chain that an iteration
-// owns is closed to the software writes that would change its tables.
+// We decode the address and capture the read data in the setup phase, check
+// the access rules in the access phase and write at the edge that ends it, so
+// a transfer needs no wait state unless its access phase was held through a
+// reset, which gets one. Table and pulse writes leave here as one-cycle
+// strobes to the chains. Engine registers answer through the engine port, and
+// the chain that an iteration owns is closed to the software writes that
+// would change its tables.
 module sbd_regs (
     input wire clk,
     input wire rst_n,
@@ -189,11 +190,16 @@ module sbd_regs (
   reg              engine_sel_reg;
   reg [DATA_W-1:0] read_value;
 
+  // An access phase with no setup phase taken in the cycle before, as after
+  // a reset, is decoded here like a setup phase with pready low.
+  wire             held = rst_n & s_apb_psel & s_apb_penable & ~access_reg;
+  wire             decode = setup | held;
+
   // A setup phase is taken in reset too, so that a transfer whose setup
   // phase is the last reset cycle completes in the first cycle after it.
   always @(posedge clk) begin
-    access_reg <= setup;
-    if (setup) begin
+    access_reg <= decode;
+    if (decode) begin
       write_reg         <= s_apb_pwrite;
       strobe_ok_reg     <= s_apb_pstrb == {STRB_W{1'b1}};
       mapped_reg        <= mapped;
@@ -238,7 +244,7 @@ module sbd_regs (
   assign engine_wr_en        = write_ok & engine_sel_reg;
   assign engine_rd_en        = access & ~write_reg & ~err & engine_sel_reg;
 
-  assign s_apb_pready        = rst_n;
+  assign s_apb_pready        = rst_n & ~held;
   assign s_apb_pslverr       = rst_n & access_reg & err;
   // Refusal is decided in the access phase, after the read data was taken
   assign s_apb_prdata        = s_apb_pslverr ? {DATA_W{1'b0}} : rdata_reg;
