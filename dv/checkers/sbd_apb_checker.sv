@@ -22,11 +22,25 @@ module sbd_apb_checker (
 
   logic setup;
   logic access;
+  logic waiting;
+  logic complete;
+  logic setup_before;
+  logic held_before;
+  logic waiting_before;
   logic [`SBD_APB_ADDR_W-1:0] word_addr;
 
   assign setup = psel && !penable;
   assign access = psel && penable;
+  assign waiting = rst_n && access && !pready;
+  assign complete = rst_n && access && pready;
   assign word_addr = {paddr[`SBD_APB_ADDR_W-1:WORD_LSB], {WORD_LSB{1'b0}}};
+
+  // Kept through reset on purpose, because a transfer may be held through one
+  always_ff @(posedge clk) begin
+    setup_before   <= setup;
+    held_before    <= access && !pready;
+    waiting_before <= waiting;
+  end
 
   // Master behaviour assumed by the slave
   a_setup_then_access :
@@ -34,11 +48,16 @@ module sbd_apb_checker (
   else $error("setup phase not followed by an access phase");
 
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(setup))
-  else $error("access phase without a setup phase");
+  assert property (@(posedge clk) rst_n && access |-> setup_before || held_before)
+  else $error("access phase without a setup phase or a held access phase before it");
 
+  a_wait_held :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting |=> access)
+  else $error("access phase dropped in its wait state");
+
+  // Every cycle of an access phase against the cycle before, the last reset cycle included
   a_stable_transfer :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> $stable(
+  assert property (@(posedge clk) rst_n && access |-> $stable(
       paddr
   ) && $stable(
       pwrite
@@ -47,7 +66,7 @@ module sbd_apb_checker (
   ) && $stable(
       pstrb
   ))
-  else $error("transfer changed between setup and access phase");
+  else $error("transfer changed during its setup or access phase");
 
   // Reset
   a_no_pready_in_reset :
@@ -58,50 +77,56 @@ module sbd_apb_checker (
   assert property (@(posedge clk) !rst_n |-> !irq)
   else $error("irq high in reset");
 
-  // Response, only meaningful in the access phase
-  a_zero_wait :
-  assert property (@(posedge clk) rst_n && access |-> pready)
-  else $error("wait state inserted");
+  // One wait state, in the first cycle of an access phase outside reset that
+  // does not directly follow its setup phase
+  a_wait_state :
+  assert property (@(posedge clk) rst_n |->
+      pready == !(access && !setup_before && !waiting_before))
+  else $error("pready %0d, setup phase before %0d, wait state before %0d", pready, setup_before,
+              waiting_before);
 
+  // Response, only meaningful in the last cycle of the access phase
   a_pslverr_known :
-  assert property (@(posedge clk) rst_n && access |-> !$isunknown(pslverr))
+  assert property (@(posedge clk) complete |-> !$isunknown(pslverr))
   else $error("pslverr unknown in access phase");
 
   a_prdata_known :
-  assert property (@(posedge clk) rst_n && access && !pwrite |-> !$isunknown(prdata))
+  assert property (@(posedge clk) complete && !pwrite |-> !$isunknown(prdata))
   else $error("prdata unknown in access phase of a read");
 
   a_error_reads_zero :
-  assert property (@(posedge clk) rst_n && access && !pwrite && pslverr |-> prdata == '0)
+  assert property (@(posedge clk) complete && !pwrite && pslverr |-> prdata == '0)
   else $error("refused read returned %h", prdata);
 
   a_partial_write_refused :
-  assert property (@(posedge clk) rst_n && access && pwrite && !(&pstrb) |-> pslverr)
+  assert property (@(posedge clk) complete && pwrite && !(&pstrb) |-> pslverr)
   else $error("write with pstrb %b accepted", pstrb);
 
   a_read_only_refused :
-  assert property (@(posedge clk) rst_n && access && pwrite &&
+  assert property (@(posedge clk) complete && pwrite &&
       (word_addr == `SBD_REG_ID || word_addr == `SBD_REG_BEAT_COUNT) |-> pslverr)
   else $error("write to read-only register %h accepted", paddr);
 
   a_unmapped_refused :
-  assert property (@(posedge clk) rst_n && access && word_addr == UNMAPPED_ADDR |-> pslverr)
+  assert property (@(posedge clk) complete && word_addr == UNMAPPED_ADDR |-> pslverr)
   else $error("access to unmapped address %h accepted", paddr);
 
   a_block_id :
-  assert property (@(posedge clk) rst_n && access && !pwrite && word_addr ==
+  assert property (@(posedge clk) complete && !pwrite && word_addr ==
   `SBD_REG_ID
   |-> prdata == `SBD_BLOCK_ID && !pslverr)
   else $error("ID read returned %h", prdata);
 
   c_read :
-  cover property (@(posedge clk) rst_n && access && !pwrite && !pslverr);
+  cover property (@(posedge clk) complete && !pwrite && !pslverr);
   c_write :
-  cover property (@(posedge clk) rst_n && access && pwrite && !pslverr);
+  cover property (@(posedge clk) complete && pwrite && !pslverr);
   c_error :
-  cover property (@(posedge clk) rst_n && access && pslverr);
+  cover property (@(posedge clk) complete && pslverr);
   c_back_to_back :
-  cover property (@(posedge clk) rst_n && access ##1 setup);
+  cover property (@(posedge clk) complete ##1 setup);
+  c_held_through_reset :
+  cover property (@(posedge clk) !rst_n && access ##1 waiting ##1 complete);
   c_irq :
   cover property (@(posedge clk) rst_n && irq);
 

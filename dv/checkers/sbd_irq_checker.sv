@@ -17,55 +17,54 @@ module sbd_irq_checker (
   localparam logic [15:0] IRQ_ENABLE = 16'h000C;
   localparam logic [31:0] IRQ_BITS = 32'h001F_FFFF;
 
-  logic        setup;
-  logic        access;
+  logic        complete;
   logic [15:0] word_addr;
   logic [31:0] enable;
-  logic [31:0] enable_at_setup;
-  logic        irq_at_setup;
+  logic [31:0] enable_before;
+  logic        irq_before;
+  logic        rst_n_before;
 
-  assign setup = psel && !penable;
-  assign access = psel && penable && pready;
+  assign complete = psel && penable && pready;
   assign word_addr = {paddr[15:2], 2'b00};
 
   // Enable as software wrote it, in force from the cycle after the write
   always_ff @(posedge clk) begin
     if (!rst_n) enable <= '0;
-    else if (access && pwrite && !pslverr && word_addr == IRQ_ENABLE)
+    else if (complete && pwrite && !pslverr && word_addr == IRQ_ENABLE)
       enable <= pwdata & IRQ_BITS;
   end
 
-  // Status is read in the setup phase, so irq and enable are taken there too
+  // A read is taken in the cycle before it completes, its setup phase or its
+  // wait state, which may be a reset cycle
   always_ff @(posedge clk) begin
-    if (setup && !pwrite && word_addr == IRQ_STATUS) begin
-      irq_at_setup    <= irq;
-      enable_at_setup <= enable;
-    end
+    irq_before    <= irq;
+    enable_before <= enable;
+    rst_n_before  <= rst_n;
   end
 
+  // irq is held low in reset, so a status taken there is not compared with it
   a_irq_is_status_and_enable :
-  assert property (@(posedge clk) rst_n && access && !pwrite && !pslverr &&
-      word_addr == IRQ_STATUS |-> irq_at_setup == |(prdata & enable_at_setup))
-  else $error("irq %0d with IRQ_STATUS %h and IRQ_ENABLE %h", irq_at_setup, prdata,
-              enable_at_setup);
+  assert property (@(posedge clk) rst_n && rst_n_before && complete && !pwrite && !pslverr &&
+      word_addr == IRQ_STATUS |-> irq_before == |(prdata & enable_before))
+  else $error("irq %0d with IRQ_STATUS %h and IRQ_ENABLE %h", irq_before, prdata, enable_before);
 
   a_status_bits :
-  assert property (@(posedge clk) rst_n && access && !pwrite && !pslverr &&
+  assert property (@(posedge clk) rst_n && complete && !pwrite && !pslverr &&
       word_addr == IRQ_STATUS |-> (prdata & ~IRQ_BITS) == '0)
   else $error("IRQ_STATUS %h has bits outside the sources", prdata);
 
   a_enable_read :
-  assert property (@(posedge clk) rst_n && access && !pwrite && !pslverr &&
-      word_addr == IRQ_ENABLE |-> prdata == enable)
-  else $error("IRQ_ENABLE reads %h, written %h", prdata, enable);
+  assert property (@(posedge clk) rst_n && complete && !pwrite && !pslverr &&
+      word_addr == IRQ_ENABLE |-> prdata == enable_before)
+  else $error("IRQ_ENABLE reads %h, written %h", prdata, enable_before);
 
   a_no_irq_disabled :
   assert property (@(posedge clk) rst_n && enable == '0 |-> !irq)
   else $error("irq high with IRQ_ENABLE zero");
 
   c_irq_read_high :
-  cover property (@(posedge clk) rst_n && access && !pwrite && word_addr == IRQ_STATUS &&
-      irq_at_setup);
+  cover property (@(posedge clk) rst_n && complete && !pwrite && word_addr == IRQ_STATUS &&
+      irq_before);
 
 endmodule
 

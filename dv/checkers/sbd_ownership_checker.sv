@@ -10,6 +10,7 @@ module sbd_ownership_checker (
     input logic                                          pwrite,
     input logic [                   `SBD_APB_ADDR_W-1:0] paddr,
     input logic [                   `SBD_APB_DATA_W-1:0] pwdata,
+    input logic                                          pready,
     input logic                                          pslverr,
     input logic [                       `SBD_CHAINS-1:0] owned,
     input logic [                       `SBD_CHAINS-1:0] commit_lock,
@@ -38,7 +39,7 @@ module sbd_ownership_checker (
   localparam int SHIFT_W = `SBD_SHIFT_W;
   localparam logic [4:0] ST_CAP_RUN = 5'd3;
 
-  // Access phase of a write and the resource it changes
+  // Last cycle of a write and the resource it changes
   logic access;
   logic [15:0] word;
   logic [7:0] page;
@@ -49,7 +50,7 @@ module sbd_ownership_checker (
   logic locked_commit;
   logic refused;
 
-  assign access = psel && penable && pwrite;
+  assign access = psel && penable && pready && pwrite;
   assign word = {paddr[15:2], 2'b00};
   assign page = word[15:8];
   assign offset = word[7:0];
@@ -154,6 +155,7 @@ bind sbd_dpd sbd_ownership_checker u_ownership_checker (
     .pwrite         (s_apb_pwrite),
     .paddr          (s_apb_paddr),
     .pwdata         (s_apb_pwdata),
+    .pready         (s_apb_pready),
     .pslverr        (s_apb_pslverr),
     .owned          (owned),
     .commit_lock    (commit_lock),
