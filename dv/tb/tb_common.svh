@@ -28,6 +28,7 @@
     logic        any_answer;
     logic        not_equal;
     int          length;
+    int          hold;
   } command_t;
 
   // DUT ports
@@ -185,6 +186,20 @@
     $fclose(fd);
   endtask
 
+  // Optional sixth field of a W or R line: the access phase is held for that
+  // many cycles before its last. Verilator's $sscanf gives -1 when it is absent.
+  function automatic int held_cycles(string line);
+    string       kind;
+    int          cycle;
+    int          hold;
+    logic [31:0] field[4];
+
+    if ($sscanf(line, "%s %d %h %h %h %h %d", kind, cycle, field[0], field[1], field[2], field[3],
+                hold) == 7)
+      return hold;
+    return 0;
+  endfunction
+
   // WAIT, WAITNZ and DUMP move or record the script, so tb_top refuses them
   task automatic load_commands(bit script_commands);
     int       fd;
@@ -206,10 +221,14 @@
       if (kind == "W") begin
         count = $sscanf(line, "W %d %h %h %h %h", command.cycle, command.addr, command.data,
                         command.strb, command.slverr);
+        command.hold = held_cycles(line);
+        if (command.hold < 0) count = 0;
         command.kind = KIND_WRITE;
       end else if (kind == "R") begin
         count = $sscanf(line, "R %d %h %h %h %h", command.cycle, command.addr, command.data,
                         command.mask, command.slverr);
+        command.hold = held_cycles(line);
+        if (command.hold < 0) count = 0;
         command.kind = KIND_READ;
       end else if (kind == "WRST") begin
         count = $sscanf(line, "WRST %d %h %h %h %d", command.cycle, command.addr, command.data,
@@ -256,7 +275,7 @@
       if (count != 5) fail_now({"bad line in cmds.txt: ", line});
 
       if (command.kind inside {KIND_WRITE, KIND_READ, KIND_WAIT, KIND_RESET_WRITE}) begin
-        if (command.cycle < last_bus + 2 || command.cycle < 0)
+        if (command.cycle - command.hold < last_bus + 2 || command.cycle < 0)
           fail_now({"APB commands closer than 2 cycles: ", line});
         last_bus = command.cycle;
         if (command.kind == KIND_RESET_WRITE) last_bus += command.length - 1;
@@ -319,16 +338,37 @@
     return commands[next_command].cycle + offset;
   endfunction
 
+  // A transfer held through a reset may have its setup phase in the cycle
+  // before the reset starts, while the reset still heads the script
+  function automatic int setup_before_reset(int cycle);
+    command_t held;
+
+    if (next_command + 1 >= commands.size()) return -1;
+    if (commands[next_command].kind != KIND_RESET) return -1;
+    held = commands[next_command+1];
+    if (held.hold == 0 || held.cycle + offset - held.hold - 1 != cycle) return -1;
+    if (commands[next_command].cycle + offset != cycle + 1)
+      fail_now($sformatf("held transfer to %h set up in cycle %0d, not before its reset", held.addr,
+                         cycle));
+    return next_command + 1;
+  endfunction
+
   task automatic drive_script(int cycle);
     int access;
+    int first;
+    int held;
 
     start_events(cycle);
     rst_n  = !in_reset(cycle);
     access = next_access();
+    first  = access >= 0 ? access - commands[next_command].hold : -1;
+    held   = setup_before_reset(cycle);
     if (access >= 0 && commands[next_command].kind == KIND_RESET_WRITE && access <= cycle)
       drive_apb(commands[next_command], 1'b1);
-    else if (access == cycle) drive_apb(commands[next_command], 1'b1);
-    else if (access == cycle + 1) drive_apb(commands[next_command], 1'b0);
+    else if (access >= 0 && first <= cycle && cycle <= access)
+      drive_apb(commands[next_command], 1'b1);
+    else if (access >= 0 && first == cycle + 1) drive_apb(commands[next_command], 1'b0);
+    else if (held >= 0) drive_apb(commands[held], 1'b0);
     else drive_idle_apb();
   endtask
 
@@ -373,8 +413,15 @@
       finish_reset_write(cycle, commands[next_command], access);
       return;
     end
-    if (access != cycle) return;
+    if (access < 0) return;
     command = commands[next_command];
+    if (cycle >= access - command.hold && cycle < access) begin
+      if (s_apb_pready !== 1'b0)
+        mismatch(cycle, $sformatf("pready %b in held access phase to %h", s_apb_pready,
+                                  command.addr));
+      return;
+    end
+    if (access != cycle) return;
     if (in_reset(cycle)) begin
       next_command++;
       mismatch(cycle, "APB access phase inside reset");

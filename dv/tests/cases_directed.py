@@ -72,6 +72,7 @@ class Case:
         self.tbl_slope = 0
         self.epoch = 0
         self.reset_length = 0
+        self.bus_end = -1
 
     # APB commands, at least two cycles apart and in cycle order
 
@@ -85,21 +86,37 @@ class Case:
             self.now = at
         cycle = self.now
         self.now += 2
+        self.bus_end = cycle
         return cycle
 
-    def write(self, addr, data, strb=0xF, err=False, at=None):
+    def _hold(self, setup):
+        """Access cycles before the last of a transfer set up in cycle setup and held
+        through the last reset, which completes in the second cycle after that reset."""
+        if setup is None:
+            return ()
+        start = self.epoch - self.reset_length
+        if self.reset_length == 0 or not start - 1 <= setup <= self.epoch - 2:
+            raise ValueError(f"setup phase at {setup} is not held through the reset "
+                             f"{start}..{self.epoch - 1}")
+        if setup <= self.bus_end or self.now != self.epoch + 1:
+            raise ValueError(f"held transfer set up at {setup} overlaps another command")
+        return (self.epoch - setup,)
+
+    def write(self, addr, data, strb=0xF, err=False, at=None, setup=None):
+        hold = self._hold(setup)
         cycle = self._place(at)
         self.expected[len(self.cmds)] = (None, 0, err)
-        self.cmds.append(("W", cycle, addr, data & MAX32, strb))
+        self.cmds.append(("W", cycle, addr, data & MAX32, strb) + hold)
         return cycle
 
-    def read(self, addr, value=None, err=False, mask=MAX32, at=None):
+    def read(self, addr, value=None, err=False, mask=MAX32, at=None, setup=None):
+        hold = self._hold(setup)
         cycle = self._place(at)
         self.expected[len(self.cmds)] = (value, mask, err)
-        if mask == MAX32:
+        if mask == MAX32 and not hold:
             self.cmds.append(("R", cycle, addr))
         else:
-            self.cmds.append(("R", cycle, addr, mask))
+            self.cmds.append(("R", cycle, addr, mask) + hold)
         return cycle
 
     def read_beat_count(self):
@@ -156,11 +173,12 @@ class Case:
         if self.cmds[-1][0] == "WRST" and at - 1 <= self.cmds[-1][1] + self.cmds[-1][5] - 1:
             raise ValueError(f"write in reset at {at} overlaps the one before")
         self.cmds.append(("WRST", at, addr, data & MAX32, strb, length))
+        self.bus_end = at + length - 1
 
     def finish(self):
         model = [index for index, c in enumerate(self.cmds) if c[0] != "WRST"]
         result = SbdModel().run(self.tvalid, self.tdata,
-                                [self.cmds[i][:3] if self.cmds[i][0] == "R" else self.cmds[i]
+                                [self.cmds[i][:3] if self.cmds[i][0] == "R" else self.cmds[i][:5]
                                  for i in model])
         answers = dict(zip(model, result["apb"]))
         result["apb"] = [answers.get(index) for index in range(len(self.cmds))]

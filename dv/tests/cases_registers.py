@@ -66,6 +66,8 @@ MEM_WORDS = (8193, 8193, 1956, 48, 48, 48, 96)
 MEM_COEF = 3
 LATE_COMMIT_SHIFT = 12
 LATE_VISIBLE = 3
+# Gap between TBL_SLOPE and PULSE_ADDR
+UNMAPPED = 0x01C
 
 
 def patterns():
@@ -215,10 +217,10 @@ class Registers:
             return 0, False
         return self.value[addr & 0xFFFC], False
 
-    def read(self, addr, mask=MAX32):
+    def read(self, addr, mask=MAX32, setup=None):
         cycle = self.case.now
         value, err = self.expect(addr, cycle)
-        self.case.read(addr, value, err=err, mask=mask if value is not None else 0)
+        self.case.read(addr, value, err=err, mask=mask if value is not None else 0, setup=setup)
         name = self.map.get(addr & 0xFFFC, (None,))[0]
         if name == "PULSE_DATA":
             self.step("PULSE_ADDR", 0x7F)
@@ -233,11 +235,11 @@ class Registers:
 
     # Writes, judged by the access rules
 
-    def write(self, addr, data, strb=0xF):
+    def write(self, addr, data, strb=0xF, setup=None):
         cycle = self.case.now
         data &= MAX32
         ok = self.accept(addr & 0xFFFC, data, strb, cycle)
-        self.case.write(addr, data, strb=strb, err=not ok)
+        self.case.write(addr, data, strb=strb, err=not ok, setup=setup)
         return ok
 
     def accept(self, addr, data, strb, cycle):
@@ -643,6 +645,76 @@ def apb_in_reset():
     return finish_trimmed(case)
 
 
+def apb_held_reset():
+    """Transfers held through resets of 1 to 4 cycles complete with one wait state."""
+    case = Case(3200, 34)
+    regs = Registers(case)
+    a = regs.addr
+    late_bits = 0xF << LATE_COMMIT_SHIFT
+
+    # Each transfer as (before the reset, held through it, after it)
+    def nothing():
+        pass
+
+    def held_write(name, data, chain=None, strb=0xF):
+        return lambda setup: regs.write(a(name, chain), data, strb=strb, setup=setup)
+
+    def held_read(name, chain=None):
+        return lambda setup: regs.read(a(name, chain), setup=setup)
+
+    def read_back(name, chain=None):
+        return lambda: regs.read(a(name, chain))
+
+    def enable_seen():
+        regs.read(a("IRQ_ENABLE"))
+        regs.write(a("COMMIT", 0), 0)
+        case.skip_to(case.now + LATE_VISIBLE)
+        regs.read(a("IRQ_STATUS"))
+
+    def commit_seen():
+        regs.read(a("ACT_STATUS", 3))
+        case.skip_to(case.now + LATE_VISIBLE)
+        regs.read(a("IRQ_STATUS"))
+
+    def memory_read():
+        regs.read(a("MEM_DATA"))
+        regs.read(a("MEM_ADDR"))
+
+    transfers = [
+        (nothing, held_write("IRQ_ENABLE", 0x5 | late_bits), enable_seen),
+        (nothing, held_write("CFR_THR1", 0x1234, 2), read_back("CFR_THR1", 2)),
+        (nothing, held_write("SETTLE", 77), read_back("SETTLE")),
+        (nothing, held_write("GAIN_LIMIT", 1000, 1), read_back("GAIN_LIMIT", 1)),
+        (nothing, held_write("SEQ_CTRL", 0x5F30), read_back("SEQ_CTRL")),
+        (nothing, held_write("TBL_SLOPE", 0x0001FFFF), read_back("TBL_ADDR")),
+        (nothing, held_write("PULSE_DATA", 0x00340012), read_back("PULSE_ADDR")),
+        (nothing, held_write("COMMIT", 1, 3), commit_seen),
+        (nothing, held_write("IRQ_ENABLE", 0x1F, strb=0x7), read_back("IRQ_ENABLE")),
+        (nothing, held_write("ID", 0), read_back("ID")),
+        (nothing, held_write("MEM_DATA", 0x1555), read_back("MEM_ADDR")),
+        (nothing, held_write("MEM_ADDR", MEM_COEF << 16 | 2 << 20 | 47), memory_read),
+        (lambda: regs.write(a("IRQ_ENABLE"), MAX32), held_read("IRQ_ENABLE"), nothing),
+        (lambda: regs.write(a("SETTLE"), 99), held_read("SETTLE"), nothing),
+        (nothing, held_read("ID"), nothing),
+        (nothing, held_read("BEAT_COUNT"), nothing),
+        (nothing, held_read("IRQ_STATUS"), nothing),
+        (nothing, held_read("MEM_DATA"), read_back("MEM_ADDR")),
+        (nothing, held_read("PULSE_DATA"), read_back("PULSE_ADDR")),
+        (nothing, lambda setup: case.read(UNMAPPED, 0, err=True, setup=setup), nothing),
+    ]
+
+    # Set up in the cycle before the reset, or in any reset cycle but the last
+    for length in range(1, 5):
+        for position in range(length):
+            for before, held, after in transfers:
+                before()
+                start = case.now + 1
+                regs.reset(start, length)
+                held(start - 1 + position)
+                after()
+    return finish_trimmed(case)
+
+
 def late_commit_clear():
     """LATE_COMMIT cleared by W1C one cycle before, in and one cycle after the cycle of its event."""
     case = Case(400, 33)
@@ -672,5 +744,6 @@ def late_commit_clear():
 CASES = [
     ("dir_register_walk", register_walk),
     ("dir_apb_in_reset", apb_in_reset),
+    ("dir_apb_held_reset", apb_held_reset),
     ("dir_late_commit_clear", late_commit_clear),
 ]

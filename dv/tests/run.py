@@ -110,7 +110,8 @@ def write_case(name, builder):
     tdata = np.asarray(tdata, dtype=np.int64)
     cycles = len(tvalid)
 
-    # A read may carry a compare mask as a fourth field, which the model never sees.
+    # A read may carry a compare mask as a fourth field, which the model never sees,
+    # and a held transfer the cycles it is held for last, which the model needs not.
     # A write in reset is a bench command only, because it must change nothing.
     model_cmds = []
     masks = []
@@ -122,6 +123,7 @@ def write_case(name, builder):
             command = command[:3]
         else:
             masks.append(0xFFFFFFFF)
+            command = command[:5]
         model_cmds.append(tuple(command))
 
     result = SbdModel().run(tvalid, tdata, model_cmds)
@@ -156,15 +158,17 @@ def write_case(name, builder):
                 handle.write(f"RST {cycle} {command[2]}\n")
                 continue
             rdata, slverr = answer
+            held = len(original) > (5 if kind == "W" else 4)
+            hold = f" {original[-1]}" if held else ""
             if kind == "W":
                 strb = command[4] if len(command) > 4 else 0xF
                 handle.write(f"W {cycle} {command[2]:04x} {command[3] & 0xFFFFFFFF:08x} "
-                             f"{strb:x} {int(slverr)}\n")
+                             f"{strb:x} {int(slverr)}{hold}\n")
             else:
                 if rdata is None:
                     rdata, mask = 0, 0
                 handle.write(f"R {cycle} {command[2]:04x} {int(rdata) & 0xFFFFFFFF:08x} "
-                             f"{mask:08x} {int(slverr)}\n")
+                             f"{mask:08x} {int(slverr)}{hold}\n")
         for chain, threshold in bounds:
             handle.write(f"BOUND {chain} {threshold:04x}\n")
 
