@@ -310,15 +310,16 @@ module fv_ownership (
     if (first) assume (!rst_n);
   end
 
-  // APB master: an access phase follows every setup phase with the same transfer
-  logic setup_before;
+  // APB master: an access phase with the same transfer follows every setup
+  // phase and is held while pready is low. In reset the master may drop it.
+  logic next_access;
   logic write_before;
   logic [ADDR_W-1:0] addr_before;
   logic [DATA_W-1:0] wdata_before;
   logic [DATA_W/8-1:0] strb_before;
 
   always_ff @(posedge clk) begin
-    setup_before <= rst_n && psel && !penable;
+    next_access  <= psel && (!penable || !pready);
     write_before <= pwrite;
     addr_before  <= paddr;
     wdata_before <= pwdata;
@@ -326,12 +327,13 @@ module fv_ownership (
   end
 
   always_comb begin
-    if (!first && setup_before) begin
-      assume (psel && penable);
-      assume (pwrite == write_before && paddr == addr_before && pwdata == wdata_before &&
-              pstrb == strb_before);
+    if (!first && next_access) begin
+      if (rst_n) assume (psel && penable);
+      if (psel && penable)
+        assume (pwrite == write_before && paddr == addr_before && pwdata == wdata_before &&
+                pstrb == strb_before);
     end
-    if (!first && !setup_before) assume (!(psel && penable));
+    if (!first && !next_access) assume (!(psel && penable));
   end
 
   // Units, and the table generator writing only while it runs
@@ -360,7 +362,7 @@ module fv_ownership (
     end
   end
 
-  // Transfer in its access phase and the resource that it writes
+  // Write in the last cycle of its access phase and the resource that it writes
   logic access;
   logic [ADDR_W-1:0] word;
   logic [7:0] page;
@@ -373,7 +375,7 @@ module fv_ownership (
   logic owned_write;
   logic locked_commit;
 
-  assign access = rst_n && psel && penable && pwrite;
+  assign access = rst_n && psel && penable && pready && pwrite;
   assign word = {paddr[ADDR_W-1:2], 2'b00};
   assign page = word[15:8];
   assign offset = word[7:0];
