@@ -61,12 +61,14 @@ Addresses and data are hexadecimal, cycles and lengths decimal.
    * - Command
      - Bench
      - Effect
-   * - ``W cycle addr data strb slverr``
+   * - ``W cycle addr data strb slverr [hold]``
      - both
-     - write with access phase in ``cycle``, ``pslverr`` compared
-   * - ``R cycle addr data mask slverr``
+     - write with access phase in ``cycle``, ``pslverr`` compared, and with ``hold`` a
+       transfer held through a reset (below)
+   * - ``R cycle addr data mask slverr [hold]``
      - both
-     - read, ``prdata`` compared under ``mask``, so a mask of 0 accepts any value
+     - read, ``prdata`` compared under ``mask``, so a mask of 0 accepts any value, and
+       ``hold`` as for ``W``
    * - ``RST cycle length``
      - both
      - ``rst_n`` low for ``length`` cycles from ``cycle``
@@ -115,6 +117,23 @@ the power-on reset. For example, the lines
 
 hold reset in cycles 500 to 507 and then read ``SEQ_STATUS`` with its setup
 phase in cycle 508, the first cycle after reset.
+
+A ``W`` or ``R`` with ``hold`` is a transfer held through a reset. Its access
+phase starts ``hold`` cycles before ``cycle`` and its setup phase is in the
+cycle before that, which is either the cycle before the reset or a reset cycle
+other than the last. ``cycle`` must be the second cycle after the reset, and
+the bench checks that ``pready`` is low in every held cycle. The line comes
+after its ``RST`` in the file, even when its setup phase comes first, and the
+model sees an ordinary transfer in ``cycle``. For example, the lines
+
+.. code-block:: text
+
+   RST 500 3
+   W 504 000c 00000005 f 0 4
+
+set up a write of ``IRQ_ENABLE`` in cycle 499 and hold its access phase
+through the reset in cycles 500 to 502 and the wait state in cycle 503, so
+that it completes in cycle 504.
 
 In every cycle both benches check that ``tready`` is low in reset and in the
 first cycle after it and high otherwise, that ``pready`` is low in reset and
