@@ -669,8 +669,30 @@ def late_commit_clear():
     return case.finish()
 
 
+def late_commit_reset():
+    """A late commit written in the cycle before a one-cycle reset is dropped on every chain."""
+    case = Case(300, 34)
+    regs = Registers(case)
+    a = regs.addr
+    for chain in range(CHAINS):
+        cycle = regs.case.now
+        regs.write(a("COMMIT", chain), chain % 3)
+        regs.reset(cycle + 1, 1)
+        regs.read(a("ACT_STATUS", chain))
+        regs.read(a("IRQ_STATUS"))
+
+    # A late commit after the resets still raises its bit
+    cycle = case.now
+    regs.write(a("COMMIT", 3), 0)
+    case.skip_to(cycle + LATE_VISIBLE + 1)
+    regs.read(a("ACT_STATUS", 3))
+    regs.read(a("IRQ_STATUS"))
+    return finish_trimmed(case)
+
+
 CASES = [
     ("dir_register_walk", register_walk),
     ("dir_apb_in_reset", apb_in_reset),
     ("dir_late_commit_clear", late_commit_clear),
+    ("dir_late_commit_reset", late_commit_reset),
 ]
