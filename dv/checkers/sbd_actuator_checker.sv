@@ -137,8 +137,10 @@ module sbd_actuator_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ref_swap && !commit_req |-> ##(DRAIN + 1) !commit_pending);
 
+  // A request seen in the last reset cycle is dropped, so that cycle takes nothing
   a_late :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_late == $past(ref_take && req_late))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_late == $past(rst_n && ref_take && req_late))
   else $error("commit_late %b", commit_late);
 
   // Table writes only reach the shadow bank, and never while a commit is pending
