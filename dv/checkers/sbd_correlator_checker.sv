@@ -66,8 +66,9 @@ module sbd_correlator_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) start && !busy |=> busy)
   else $error("busy not raised after start");
 
+  // The last reset cycle reads as idle, because the reset ends an operation without done
   a_busy_ends_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> done)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n && busy) && !busy |-> done)
   else $error("busy fell without done");
 
   a_done_not_busy :

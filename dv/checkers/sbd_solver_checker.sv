@@ -26,7 +26,8 @@ module sbd_solver_checker (
     end
   end
 
-  // Run and handshake
+  // Run and handshake. The last reset cycle reads as idle, because the reset
+  // ends a run without done.
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy)
   else $error("start while busy");
@@ -40,15 +41,16 @@ module sbd_solver_checker (
   else $error("done longer than one cycle");
 
   a_done_ends_run :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy && $past(busy))
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy && $past(rst_n && busy))
   else $error("done outside the end of a run");
 
   a_busy_ends_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> done)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n && busy) && !busy |-> done)
   else $error("busy fell without done");
 
   a_fail_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(pivot_fail) |-> done)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pivot_fail && !$past(rst_n && pivot_fail) |-> done)
   else $error("pivot_fail raised without done");
 
   // Correlator requests one at a time, only while solving

@@ -71,13 +71,14 @@ module sbd_tablegen_checker #(
   assign limit_sq = gain_limit * gain_limit;
   assign last_entry = tbl_wr_entry == LAST_ENTRY;
 
-  // Run and handshake
+  // Run and handshake. The last reset cycle reads as idle, because the reset
+  // ends a run without done.
   a_busy_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) run_start |=> busy)
   else $error("busy not raised after start");
 
   a_busy_ends_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> done)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n && busy) && !busy |-> done)
   else $error("busy fell without done");
 
   a_done_not_busy :
@@ -103,7 +104,7 @@ module sbd_tablegen_checker #(
   else $error("no done after the last write");
 
   a_done_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(tbl_wr_en))
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(rst_n && tbl_wr_en))
   else $error("done without a write in the cycle before");
 
   a_done_all_written :
