@@ -71,6 +71,12 @@ module sbd_ownership_checker (
   assign locked_commit = on_chain && offset == `SBD_REG_COMMIT && commit_lock[page_chain];
   assign refused = access && (owned_write || locked_commit);
 
+  // Capture windows of the cycle before. A reset closes every window, so the
+  // last reset cycle reads as closed.
+  logic [CH-1:0] window_before;
+
+  always_ff @(posedge clk) window_before <= rst_n ? capture_window : '0;
+
   // One writer per chain, software outside the locked steps and the engine inside them
   a_software_table_free :
   assert property (@(posedge clk) disable iff (!rst_n) (software_write & commit_lock) == '0)
@@ -96,7 +102,7 @@ module sbd_ownership_checker (
   // Commits and captures
   a_commit_outside_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (software_commit & $past(capture_window)) == '0)
+      (software_commit & window_before) == '0)
   else $error("software commit issued in a capture window");
 
   a_capture_quiet :
@@ -109,7 +115,7 @@ module sbd_ownership_checker (
   else $error("commit held on a locked chain");
 
   a_held_window :
-  assert property (@(posedge clk) disable iff (!rst_n) (held & ~$past(capture_window)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (held & ~window_before) == '0)
   else $error("commit held after the capture window");
 
   // Writes to what the engine owns are refused and change nothing

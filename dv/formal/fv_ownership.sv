@@ -420,7 +420,7 @@ module fv_ownership (
     table_index_before <= u_regs.tbl_index_reg;
     memory_word_before <= u_engine_regs.mem_word_reg;
     held_before        <= held;
-    window_before      <= capture_window;
+    window_before      <= rst_n ? capture_window : '0;
     page_chain_before  <= page_chain;
   end
 
