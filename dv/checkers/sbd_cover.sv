@@ -12,19 +12,22 @@ module sbd_actuator_cover (
     input logic       sat_pulse
 );
 
-  // A late commit swaps at lane 0 whatever lane was written, so it is kept apart
+  // A late commit swaps at lane 0 whatever lane was written, so it is kept apart.
+  // A reset that clears the active bank is no swap.
   logic [1:0] swap_lane;
   logic bank_before;
+  logic running_before;
   logic swap;
 
   always_ff @(posedge clk) begin
     bank_before <= active_bank;
+    running_before <= rst_n;
     if (commit_req) begin
       swap_lane <= commit_lane;
     end
   end
 
-  assign swap = (active_bank != bank_before) && !commit_late;
+  assign swap = running_before && (active_bank != bank_before) && !commit_late;
 
   c_swap_lane0 : cover property (@(posedge clk) disable iff (!rst_n) swap && swap_lane == 2'd0);
   c_swap_lane1 : cover property (@(posedge clk) disable iff (!rst_n) swap && swap_lane == 2'd1);
