@@ -61,10 +61,11 @@ module sbd_cfr_cancel_checker (
     logic [7:0] cycles_reg;
     logic playing_reg;
 
+    // A reset leaves no generator allocated, so the busy window starts closed
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         taps_reg    <= '0;
-        cycles_reg  <= '0;
+        cycles_reg  <= '1;
         playing_reg <= 1'b0;
       end else begin
         playing_reg <= playing;
