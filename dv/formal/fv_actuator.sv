@@ -71,9 +71,11 @@ module fv_actuator (
     pending_before <= commit_pending;
   end
 
+  // A request registered in the cycle before a reset is still high in the
+  // reset's first cycle, so requests are left free in reset.
   always_comb begin
-    if (first) assume (!rst_n);
-    if (!rst_n || first) assume (!commit_req && !tbl_wr_en);
+    if (first) assume (!rst_n && !commit_req);
+    if (!rst_n || first) assume (!tbl_wr_en);
     if (commit_req) assume (!pending_before && commit_lane != 2'd3);
     if (tbl_wr_en) assume (!commit_pending);
   end
