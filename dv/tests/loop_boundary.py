@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Closed-loop cases of the registers around engine iterations: reads across their end, settings after them."""
+"""Closed-loop cases of the registers at the edges of iterations and resets."""
 import os
 import sys
 
@@ -31,12 +31,22 @@ class Script(loop.Script):
         self.labels.append(label)
         self.cycle += 2
 
+    def read_held(self, addr, hold, err=False, label=None):
+        """A read held through the reset just placed, completing in the second cycle after it."""
+        self.cmds.append(("RHELD", self.cycle, addr, hold, int(err)))
+        self.labels.append(label)
+        self.cycle += 2
+
     def text(self):
         lines = []
         plain = loop.Script()
         for index, command in enumerate(self.cmds):
             if command[0] == "RANY":
                 lines.append(f"RANY {command[1]} {command[2]:04x}")
+                continue
+            if command[0] == "RHELD":
+                lines.append(f"R {command[1]} {command[2]:04x} 00000000 00000000 {command[4]} "
+                             f"{command[3]}")
                 continue
             plain.cmds = [command]
             plain.refused = {0} if index in self.refused else set()
@@ -196,9 +206,172 @@ def run_case(binary, name):
     return lc.run_script(binary, name, built, analyse(built))
 
 
+# MEM_DATA reads of the z buffer across short resets
+
+RESET_SETTLE = 16
+# m_obs_sel takes the chain in the second select cycle, and the capture starts SETTLE + 20 later
+CAPTURE_AFTER_START = 2 + 20
+RESET_LENGTHS = (1, 2, 3)
+# Setup phase in the first cycle after the reset, in its last cycle, in the
+# cycle before it or in its first cycle, the last two held through the reset
+FORMS = ("first", "last", "held_before", "held_in_reset")
+FAR_ITEM = 1000
+FAR_STEP = 61
+BUFFER_CHECK_WORDS = 24
+# A select step long enough for a reset to land in it
+BUSY_SETTLE = 4000
+RESET_IN_SELECT = 300
+
+
+def forms(length):
+    return [form for form in FORMS if form != "held_in_reset" or length > 1]
+
+
+def fill_buffer(script):
+    """One iteration stopped in its capture, so the z buffer holds transmit beats from a known one.
+
+    No wait comes before the start, so the script cycle of the start is its
+    bench cycle, and in bypass with the CFR off the buffer word 0 holds the
+    transmit beat on the DAC SETTLE + 22 cycles after the start.
+    """
+    script.read(sm.REG_ID, MAX32, sm.BLOCK_ID)
+    script.write(H.SBD_REG_SETTLE, RESET_SETTLE)
+    script.write(H.SBD_REG_RETRY, 1)
+    script.at(4 * sm.DP_LAT)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | CHAIN << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    start = script.cycle
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    script.at(start + STOP_AFTER)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_STOP)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.IDLE_TIMEOUT)
+    script.first_beat = (start + CAPTURE_AFTER_START + RESET_SETTLE - sm.DP_LAT) % loop.PERIOD
+
+    script.write(H.SBD_REG_MEM_ADDR, mem_addr(H.SBD_MEM_Z))
+    for index in range(BUFFER_CHECK_WORDS):
+        script.read(H.SBD_REG_MEM_DATA, label=("buffer", index))
+
+
+def reset_run(script, tag, length, form, memory, far, busy):
+    """A MEM_DATA read set up around a reset, after the RAM was last read at a far word."""
+    script.write(H.SBD_REG_MEM_ADDR, mem_addr(memory, far))
+    script.read(H.SBD_REG_MEM_DATA, label=(tag, "far"))
+    if busy:
+        script.write(H.SBD_REG_SETTLE, BUSY_SETTLE)
+        script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE
+                     | CHAIN << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+        start = script.cycle
+        script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+        script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "status"))
+        script.at(start + RESET_IN_SELECT)
+
+    script.reset(length)
+    err = busy and refused(length, form)
+    if form == "first":
+        script.read_any(H.SBD_REG_MEM_DATA, label=(tag, "read"))
+    elif form == "last":
+        script.cycle -= 1
+        script.read_any(H.SBD_REG_MEM_DATA, label=(tag, "read"))
+    else:
+        # Held from the cycle before the reset or from its first cycle to the
+        # second cycle after it, where the cursor of the script now stands
+        hold = length + 1 if form == "held_before" else length
+        script.read_held(H.SBD_REG_MEM_DATA, hold, err, label=(tag, "read"))
+    script.read(H.SBD_REG_MEM_ADDR, label=(tag, "addr"))
+    script.read(H.SBD_REG_MEM_DATA, label=(tag, "next"))
+
+
+def refused(length, form):
+    """Whether an engine busy up to the reset is still busy in the cycle before the setup phase.
+
+    The read is decoded in the last reset cycle for the last form and in the
+    first cycle after the reset for the others. The first cycle of a reset
+    still shows the state from before it, and later reset cycles are idle.
+    """
+    reset_cycles_to_setup = length - 1 if form == "last" else length
+    return reset_cycles_to_setup <= 1
+
+
+def mem_reset_runs(busy):
+    runs = []
+    for length in RESET_LENGTHS:
+        for form in forms(length):
+            for memory in (H.SBD_MEM_Z,) if busy else (H.SBD_MEM_Z, H.SBD_MEM_Y):
+                index = len(runs)
+                far = 3 * (FAR_ITEM + FAR_STEP * index) + index % 3
+                tag = f"{'busy_' if busy else ''}{form}{length}_{'zy'[memory]}"
+                runs.append((tag, length, form, memory, far))
+    # A held read that the busy engine refuses is compared by the bench, so
+    # those come last and a wrong answer there leaves the other runs logged
+    if busy:
+        runs.sort(key=lambda run: run[2].startswith("held") and refused(run[1], run[2]))
+    return runs
+
+
+def mem_reset_script(busy):
+    script = Script()
+    script.busy = busy
+    fill_buffer(script)
+    for tag, length, form, memory, far in mem_reset_runs(busy):
+        reset_run(script, tag, length, form, memory, far, busy)
+    return script
+
+
+def check_mem_reset(script):
+    busy = script.busy
+
+    def analyse(groups, check, folder):
+        reads = logged_reads(script, folder)
+        beats = loop.stimulus(CHAIN)[0]
+        word = stimulus_words(beats, script.first_beat)
+
+        got = [reads[("buffer", index)][0] for index in range(BUFFER_CHECK_WORDS)]
+        wrong = [index for index in range(BUFFER_CHECK_WORDS) if got[index] != word(index)]
+        runs = lc.find_run(beats, lc.capture_beats(got))
+        found = [start for start, matched in runs if matched == BUFFER_CHECK_WORDS // 3]
+        check("buffer_is_stimulus", not wrong,
+              f"words {wrong[:4]} differ from the stimulus from beat {script.first_beat}, "
+              f"and match it from beats {found[:4]}" if wrong else "")
+
+        for tag, length, form, memory, far in mem_reset_runs(busy):
+            far_data, _ = reads[(tag, "far")]
+            data, slverr = reads[(tag, "read")]
+            addr, _ = reads[(tag, "addr")]
+            next_data, next_slverr = reads[(tag, "next")]
+            stale = [word(3 * ((far + 1) // 3) + part) for part in range(3)]
+            if memory == H.SBD_MEM_Z:
+                check(f"{tag}/far_word", far_data == word(far)
+                      and all(value != word(0) for value in stale),
+                      f"word {far} read {far_data:08x} for {word(far):08x}, "
+                      f"RAM last read at item {(far + 1) // 3}")
+            if busy:
+                status, _ = reads[(tag, "status")]
+                check(f"{tag}/select", status & H.SBD_SEQ_STATUS_BUSY
+                      and status & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_SELECT,
+                      f"SEQ_STATUS {status:08x}")
+
+            err = busy and refused(length, form)
+            if err:
+                check(f"{tag}/refused", slverr == 1 and data == 0,
+                      f"pslverr {slverr}, prdata {data:08x}")
+            elif form == "last" and length == 1:
+                # Taken in a lone reset cycle, so the data is that of the state before it
+                check(f"{tag}/accepted", slverr == 0, f"pslverr {slverr}")
+            else:
+                check(f"{tag}/word0", slverr == 0 and data == word(0),
+                      f"pslverr {slverr}, read {data:08x} for {word(0):08x}")
+            stepped = 0 if err else 1
+            check(f"{tag}/address", addr == stepped, f"MEM_ADDR {addr:08x}")
+            check(f"{tag}/next_word", next_slverr == 0 and next_data == word(stepped),
+                  f"pslverr {next_slverr}, read {next_data:08x} for {word(stepped):08x}")
+
+    return analyse
+
+
 CASES = {
     "boundary_mem_read": (end_of_busy_script, check_end_of_busy),
     "boundary_init_bypass": (init_bypass_script, check_init_bypass),
+    "boundary_mem_reset": (lambda: mem_reset_script(False), check_mem_reset),
+    "boundary_mem_reset_busy": (lambda: mem_reset_script(True), check_mem_reset),
 }
 
 
