@@ -677,3 +677,21 @@ data and the substitutions keep their length. The early read is exact only
 because the control never writes the vector file or changes the block
 exponent in a cycle that issues a vector operand. The solver unit bench
 checks this on every issue.
+
+Reads after reset
+~~~~~~~~~~~~~~~~~
+
+The RAM behind a ``MEM_DATA`` read is read one cycle ahead, so a read set up
+in the first cycle after reset, or held through the reset, takes the word
+that the RAM read in the last reset cycle. While ``rst_n`` is low the register
+block therefore addresses word 0 of memory 0, which is where ``MEM_ADDR``
+points after reset. Otherwise a one-cycle reset would leave the RAM read at
+the address from before the reset, and the first read would return that word.
+
+The two flops that delay ``busy`` for the refusal of a read have no reset.
+The first cycle of a reset still shows the sequencer state from before it,
+so when a one-cycle reset cuts an iteration, the RAM is not read in that
+cycle and the read just after it must be refused, as in the first idle cycle
+after an iteration. A read set up in the first cycle after a reset of two
+cycles or more returns word 0, because the engine is idle in the last reset
+cycle.
