@@ -18,18 +18,26 @@ from cases_stream import (CFR_COUNTERS, CHAINS, DRAIN, LANES, Program, closing_r
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
 PAPR_TARGET_DB = 7.5
+PAPR_MARGIN_DB = 0.02
 EVM_TARGET = 0.025
 ACLR_TARGET_DBC = -45.0
+CFR_ACLR_LIMIT_DBC = -55.0
+
+# The worst EVM of the records, rounded up. A record above it is a new fault,
+# not the known miss.
+EVM_CEILING = 0.0278
 
 
 # PAPR and EVM target
 
-# Both thresholds sit just under the PAPR target, because the CFR lowers the
-# mean output power by about 0.04 dB and the PAPR is taken against the output.
-# Stage 1 cancels 70 % of each excess and stage 2 the rest, so that two close
-# peaks are not both cancelled in full from their original heights.
+# Both thresholds sit 0.07 dB under the PAPR target. The PAPR comes out 0.04
+# to 0.05 dB above them, because the CFR lowers the mean output power, and
+# the rest keeps every record PAPR_MARGIN_DB under the target, which is the
+# spread of the 0.01 % point from record to record plus 0.01 dB. Stage 1
+# cancels 70 % of each excess and stage 2 the rest, so that two close peaks
+# are not both cancelled in full from their original heights.
 TARGET_RMS = 0.32
-TARGET_THRESHOLD_DB = 7.45
+TARGET_THRESHOLD_DB = 7.43
 TARGET_GAIN1 = round(0.7 * sm.GAIN_UNITY)
 TARGET_GAIN2 = sm.GAIN_UNITY
 TARGET_WINDOW = 2
@@ -38,11 +46,28 @@ TARGET_WINDOW = 2
 TARGET_BEATS = 176000
 TARGET_SYMBOLS = 14
 
+# Record 0 is the one of cfr_target, and records 1 and 2 are the sweep's
+RECORDS = 32
+RECORD_GROUPS = 4
+
+
+def record_seed(record, chain):
+    return 80 + 100 * record + chain
+
 
 def target_wave(samples, seed, chain):
     modulation = "256qam" if chain % 2 == 0 else "64qam"
     return wf.ofdm_2x100_symbols(samples, rms=TARGET_RMS, seed=seed, modulation=modulation,
                                  filtered=True)
+
+
+def both_stages(x, thr1, thr2, pulse, gain1=TARGET_GAIN1, window=TARGET_WINDOW):
+    """Both CFR stages of the model on x, which starts on a block and has whole blocks."""
+    blocks = len(x) // 6
+    ones = np.ones(blocks, np.int64)
+    y, _, _ = sm.cfr_stage(x, ones, thr1 * ones, gain1 * ones, window * ones, pulse)
+    y, _, _ = sm.cfr_stage(y, ones, thr2 * ones, TARGET_GAIN2 * ones, window * ones, pulse)
+    return y
 
 
 def record_figures(reference, output, carriers):
@@ -73,8 +98,8 @@ def target_figures(tvalid, tdata, result, start, last, carriers):
     return figures
 
 
-def cfr_target():
-    """Both CFR stages on 2 x 100 MHz OFDM, PAPR and EVM against the target."""
+def target_case():
+    """The stimulus of cfr_target, with its first and last beat, carriers and threshold."""
     threshold = db_above(TARGET_RMS, TARGET_THRESHOLD_DB)
     pulse = wf.carrier_pulse()
     program = Program()
@@ -87,7 +112,7 @@ def cfr_target():
     data = np.zeros((last, CHAINS, LANES, 2), np.int64)
     carriers = []
     for chain in range(CHAINS):
-        wave, symbols = target_wave(3 * TARGET_BEATS, 80 + chain, chain)
+        wave, symbols = target_wave(3 * TARGET_BEATS, record_seed(0, chain), chain)
         data[start:, chain] = wf.to_beats(wave)
         carriers.append(symbols)
     valid = np.zeros((last, CHAINS), bool)
@@ -95,7 +120,12 @@ def cfr_target():
 
     closing_reads(program, last + DRAIN, CFR_COUNTERS)
     case = finish(program, valid, data, last, [(chain, threshold) for chain in range(CHAINS)])
+    return case, start, last, carriers, threshold
 
+
+def cfr_target():
+    """Both CFR stages on 2 x 100 MHz OFDM, PAPR and EVM against the target."""
+    case, start, last, carriers, threshold = target_case()
     result = sm.SbdModel().run(case[0], case[1], case[2])
     figures = target_figures(case[0], case[1], result, start, last, carriers)
     papr = max(f["papr"] for f in figures)
@@ -111,10 +141,10 @@ def cfr_target():
                      f"{100 * lower:.2f} % (lower carrier) and {100 * upper:.2f} % (upper), "
                      f"over the band {100 * f['evm_band']:.2f} %, ACLR {f['aclr']:.1f} dBc, "
                      f"{f['samples']} samples")
-    lines.append(f"worst: PAPR {papr:.2f} dB (target {PAPR_TARGET_DB}), EVM on the subcarriers "
-                 f"{100 * evm_carriers:.2f} % (target {100 * EVM_TARGET:.1f}), "
-                 f"over the band {100 * evm_band:.2f} %, ACLR {worst_aclr:.1f} dBc "
-                 f"(target {ACLR_TARGET_DBC:.0f})")
+    lines.append(f"worst: EVM on the subcarriers {100 * evm_carriers:.3f} % (target "
+                 f"{100 * EVM_TARGET:.1f}), over the band {100 * evm_band:.3f} %, "
+                 f"PAPR {papr:.3f} dB and ACLR {worst_aclr:.1f} dBc (judged on every record "
+                 f"by cfr_records_*)")
     os.makedirs(os.path.join(ROOT, "build"), exist_ok=True)
     with open(os.path.join(ROOT, "build", "cfr_target.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -127,9 +157,98 @@ def cfr_target():
     return case
 
 
+# Target figures over many records
+
+def record_chains(record):
+    """Figures of every chain of one target record after both stages of the model."""
+    threshold = db_above(TARGET_RMS, TARGET_THRESHOLD_DB)
+    pulse = wf.carrier_pulse()
+    figures = []
+    for chain in range(CHAINS):
+        wave, carriers = target_wave(3 * TARGET_BEATS, record_seed(record, chain), chain)
+        y = both_stages(wave, threshold, threshold, pulse)
+        figures.append(record_figures(wave, y, carriers))
+    return record, figures
+
+
+def dac_differences():
+    """Samples per chain where the DAC output of cfr_target differs from both_stages."""
+    case, start, last, _, threshold = target_case()
+    result = sm.SbdModel().run(case[0], case[1], case[2])
+    pulse = wf.carrier_pulse()
+    counts = []
+    for chain in range(CHAINS):
+        x = case[1][start:last, chain].reshape(-1, 2)
+        dac = result["dac_data"][start + sm.DP_LAT:last + sm.DP_LAT, chain].reshape(-1, 2)
+        y = both_stages(x, threshold, threshold, pulse)
+        counts.append(int(np.sum(np.any(dac != y, axis=1))))
+    return counts
+
+
+def group_records(group):
+    if group not in range(RECORD_GROUPS):
+        raise SystemExit(f"record groups run from 0 to {RECORD_GROUPS - 1}")
+    size = RECORDS // RECORD_GROUPS
+    return range(group * size, (group + 1) * size)
+
+
+def judge_records(records, jobs=1):
+    """Check PAPR, EVM ceiling and CFR output ACLR of every chain of the records.
+
+    The figures of the other records come from both_stages, so the DAC output
+    of the model must equal it on record 0, which cfr_target plays into the RTL.
+    """
+    papr_limit = PAPR_TARGET_DB - PAPR_MARGIN_DB
+    print(f"T1 = T2 = {TARGET_THRESHOLD_DB} dB above an input RMS of {TARGET_RMS}, gains "
+          f"{TARGET_GAIN1} and {TARGET_GAIN2}, window {TARGET_WINDOW}, carrier pulse. Limits: "
+          f"PAPR {papr_limit:.2f} dB ({PAPR_TARGET_DB} dB target less {PAPR_MARGIN_DB} dB), "
+          f"EVM on the subcarriers {100 * EVM_CEILING:.2f} %, ACLR {CFR_ACLR_LIMIT_DBC:.1f} dBc "
+          f"({ACLR_TARGET_DBC:.0f} dBc at the PA output less 10 dB for the DPD)")
+    passed = failed = 0
+    if 0 in records:
+        for chain, count in enumerate(dac_differences()):
+            verdict = "PASS" if count == 0 else "FAIL"
+            print(f"{verdict} record 0 chain {chain}: {count} DAC samples differ from both_stages")
+            passed += count == 0
+            failed += count != 0
+
+    if jobs > 1:
+        from concurrent.futures import ProcessPoolExecutor
+        with ProcessPoolExecutor(max_workers=jobs) as pool:
+            results = list(pool.map(record_chains, records))
+    else:
+        results = [record_chains(record) for record in records]
+
+    rows = []
+    for record, figures in results:
+        for chain, f in enumerate(figures):
+            evm_worst = max(f["evm_carriers"])
+            checks = [("PAPR", f["papr"] <= papr_limit), ("EVM", evm_worst <= EVM_CEILING),
+                      ("ACLR", f["aclr"] <= CFR_ACLR_LIMIT_DBC)]
+            missed = [name for name, ok in checks if not ok]
+            passed += len(checks) - len(missed)
+            failed += len(missed)
+            lower, upper = f["evm_carriers"]
+            verdict = "FAIL " + " ".join(missed) if missed else "PASS"
+            print(f"{verdict} record {record} chain {chain}: PAPR {f['papr']:.3f} dB, EVM on the "
+                  f"subcarriers {100 * lower:.3f} / {100 * upper:.3f} %, over the band "
+                  f"{100 * f['evm_band']:.3f} %, ACLR {f['aclr']:.1f} dBc")
+            rows.append((f["papr"], evm_worst, f["evm_band"], f["aclr"]))
+
+    papr, evm_worst, evm_band, aclr_dbc = np.array(rows).T
+    print(f"{len(results)} records of {CHAINS} chains: PAPR {papr.min():.3f} to "
+          f"{papr.max():.3f} dB (spread {papr.max() - papr.min():.3f} dB, worst {PAPR_TARGET_DB - papr.max():.3f} dB "
+          f"under the target), EVM on the subcarriers of the worse carrier "
+          f"{100 * evm_worst.min():.3f} to {100 * evm_worst.max():.3f} %, over the band "
+          f"{100 * evm_band.min():.3f} to {100 * evm_band.max():.3f} %, ACLR "
+          f"{aclr_dbc.min():.1f} to {aclr_dbc.max():.1f} dBc")
+    print(f"{passed} passed, {failed} failed")
+    return failed
+
+
 # Pulse and stage settings in the model, on records other than the target's
 
-SWEEP_SEEDS = (180, 181, 182, 183, 280, 281, 282, 283)
+SWEEP_SEEDS = tuple(record_seed(record, chain) for record in (1, 2) for chain in range(CHAINS))
 SWEEP_SAMPLES = 3 * TARGET_BEATS
 
 
@@ -141,11 +260,8 @@ def sweep_point(item):
     worst = None
     for index, seed in enumerate(SWEEP_SEEDS):
         wave, carriers = target_wave(SWEEP_SAMPLES, seed, index)
-        blocks = len(wave) // 6
-        ones = np.ones(blocks, np.int64)
-        x = wave[:6 * blocks]
-        y, _, _ = sm.cfr_stage(x, ones, thr1 * ones, gain1 * ones, window * ones, pulse)
-        y, _, _ = sm.cfr_stage(y, ones, thr2 * ones, TARGET_GAIN2 * ones, window * ones, pulse)
+        x = wave[:6 * (len(wave) // 6)]
+        y = both_stages(x, thr1, thr2, pulse, gain1, window)
         f = record_figures(x, y, carriers)
         row = np.array([f["papr"], max(f["evm_carriers"]), f["evm_band"], f["aclr"]])
         worst = row if worst is None else np.maximum(worst, row)
@@ -188,7 +304,7 @@ BUDGET_LSB = 4
 
 BUDGET_ROWS = [
     ("floor", "Float cancellation, pulse inside the carriers, threshold for a PAPR of 7.50 dB"),
-    ("threshold", "Thresholds at 7.45 dB above the input RMS"),
+    ("threshold", f"Thresholds at {TARGET_THRESHOLD_DB} dB above the input RMS"),
     ("pulse", "Recommended 128-tap pulse"),
     ("over", "Excess taken from the stage input, not after the pulses in flight"),
     ("block", "One peak per two-beat block"),
@@ -213,7 +329,7 @@ def budget_chain(chain):
     for k in range(CHAINS):
         load_pulse(program, k, pulse)
         setup_cfr(program, k, threshold, threshold, TARGET_WINDOW, TARGET_GAIN1, TARGET_GAIN2)
-    wave, symbols = target_wave(3 * TARGET_BEATS, 80 + chain, chain)
+    wave, symbols = target_wave(3 * TARGET_BEATS, record_seed(0, chain), chain)
     carriers = [(centre, windows) for centre, windows, _ in symbols]
     lead = 6 * ((3 * program.cycle + 5) // 6)
     tail = (-(lead + len(wave))) % 6
@@ -497,18 +613,29 @@ CASES = [
 ]
 
 
-# The targets are checked apart from the bit-exact case, so that a missed
+# The figures are checked apart from the bit-exact case, so that a missed
 # target never hides a mismatch between the block and the model
 if __name__ == "__main__":
-    if sys.argv[1:] == ["--sweep"]:
+    options = sys.argv[1:]
+    if options == ["--sweep"]:
         sweep()
         sys.exit(0)
-    if sys.argv[1:] == ["--budget"]:
+    if options == ["--budget"]:
         budget()
         sys.exit(0)
+    if options == ["--records"]:
+        sys.exit(1 if judge_records(range(RECORDS), jobs=2) else 0)
+    if len(options) == 2 and options[0] == "--group":
+        sys.exit(1 if judge_records(group_records(int(options[1]))) else 0)
+    if options:
+        sys.exit("usage: cases_cfr.py [--sweep | --budget | --records | --group N]")
+
+    # PAPR and ACLR are judged over all records by --group, the EVM target here
     cfr_target()
-    papr, evm_carriers, evm_band, worst_aclr = cfr_target.figures
+    evm_carriers = cfr_target.figures[1]
     print("\n".join(cfr_target.lines))
-    met = papr <= PAPR_TARGET_DB and evm_carriers <= EVM_TARGET and worst_aclr <= ACLR_TARGET_DBC
+    met = evm_carriers <= EVM_TARGET
+    print(f"{'PASS' if met else 'FAIL'} EVM on the subcarriers {100 * evm_carriers:.3f} % "
+          f"against {100 * EVM_TARGET:.1f} %")
     print("1 passed, 0 failed" if met else "0 passed, 1 failed")
     sys.exit(0 if met else 1)

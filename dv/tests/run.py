@@ -355,6 +355,10 @@ SUITES = {
     "loop_soak_2068": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_2068"],
 }
 
+# The CFR target records run as four suites of eight, one per record group of cases_cfr.py
+SUITES.update({f"cfr_records_{group}": [sys.executable, "dv/tests/cases_cfr.py", "--group",
+                                        str(group)] for group in range(4)})
+
 # Each guard case is a suite of its own, so one can be listed as a known failure alone
 GUARD_CASES = ("commit_steps", "commit_pending", "commit_lead", "commit_wait", "init_pending",
                "initialise", "zero_gain", "small_gain", "verify_zero_gain", "gain_limit_zero",
