@@ -162,21 +162,73 @@ adjacent channel, where the DPD cannot remove it and it adds to the ACLR. We
 keep the adjacent-channel power of the CFR output under -55 dBc, 10 dB below
 the ACLR requirement.
 
-Both thresholds are 7.45 dB above the input RMS, just under the PAPR target.
-The PAPR is taken against the mean power of the output, which the CFR lowers
-by about 0.04 dB, so the PAPR comes out about 0.04 dB above the thresholds.
-The samples left above T2 add less than 0.005 dB at the 0.01 % point.
+Both thresholds are 7.43 dB above the input RMS. The PAPR is taken against
+the mean power of the output, which the CFR lowers by about 0.04 dB, and
+the samples left above T2 add less than 0.01 dB at the 0.01 % point, so the
+PAPR comes out 0.04 to 0.05 dB above the thresholds. The 0.01 % point of one
+record also moves from record to record, by 0.010 dB over the 32 records
+below. We keep every record at least 0.02 dB under the target, which is
+that spread plus 0.01 dB. Thresholds of 7.45 dB would leave the worst record
+only 0.003 dB under the target.
+
 Stage 1 has gain 16917 (70 % of full cancellation) and stage 2 has 24167.
 Stage 1 then takes most of each excess and stage 2 the rest, so two close
 peaks are not both cancelled in full from their original heights. The window
 is 2. Windows 1 and 4 give the same figures on this signal, because the
 samples run at five times the signal bandwidth and every peak is several
-samples wide.
+samples wide. Raising T1 above T2 only widens the PAPR spread and does not
+lower the EVM.
 
-The table gives the worst figures over eight one-slot records of the CFR
-target signal (verification plan, section CFR target), made with other seeds
-than the target case. The EVM and ACLR columns are defined there. T2 is
-7.45 dB above the input RMS and stage 2 has gain 24167 in every row.
+We measure these settings on 32 records of the CFR target signal, each of
+176,000 beats on all four chains. The signal, the EVM and the ACLR are
+defined in the verification plan (section CFR target). Record 0 is the
+record of ``cfr_target``. The cases ``cfr_records_0`` to ``cfr_records_3``
+take eight records each and check every chain of every record against the
+limits in the table below. The PAPR limit is the target less the margin,
+the EVM limit is the worst figure we measured rounded up to 0.01 % (a known
+issue in the README), and the ACLR limit is the -55 dBc we keep for the CFR
+output. ``cfr_records_0`` also checks that the model's DAC output in
+``cfr_target``, which the RTL matches, equals the two stages run alone
+sample for sample, because that is how the other records are measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, per chain
+     - Best
+     - Worst
+     - Limit
+     - Target
+   * - PAPR (dB)
+     - 7.469
+     - 7.479
+     - 7.48
+     - 7.5
+   * - EVM on the subcarriers, worse carrier (%)
+     - 2.371
+     - 2.774
+     - 2.78
+     - 2.5
+   * - EVM over the band (%)
+     - 2.389
+     - 2.788
+     - none
+     - none
+   * - ACLR of the CFR output (dBc)
+     - -57.4
+     - -55.6
+     - -55.0
+     - -45
+
+Every one of the 32 records has a carrier above 2.5 % on at least one
+chain, and 92 of the 128 chains measured have one. The worst EVM and the
+worst ACLR are on the same chain (record 17, chain 1, lower carrier).
+``python3 dv/tests/cases_cfr.py --records`` prints every record and the
+table above in about 3.5 CPU minutes.
+
+The next table gives the worst figures over records 1 and 2 (eight chains)
+for other pulses and stage 1 settings. T2 is 7.43 dB above the input RMS and
+stage 2 has gain 24167 in every row.
 
 .. list-table::
    :header-rows: 1
@@ -189,61 +241,62 @@ than the target case. The EVM and ACLR columns are defined there. T2 is
      - ACLR (dBc)
    * - Hann-windowed sinc, 100 MHz cut-off
      - gain 24167, T1 = T2
-     - 7.49
-     - 2.63
-     - 2.63
-     - -54.5
+     - 7.47
+     - 2.67
+     - 2.67
+     - -54.4
    * - Least squares, 93 / 107 MHz
      - gain 24167, T1 = T2
-     - 7.49
-     - 2.65
-     - 2.64
-     - -56.4
+     - 7.47
+     - 2.68
+     - 2.68
+     - -56.3
    * - Least squares, 93 / 107 MHz (recommended)
      - gain 16917, T1 = T2
-     - 7.50
-     - 2.63
-     - 2.62
-     - -56.5
+     - 7.48
+     - 2.66
+     - 2.66
+     - -56.4
    * - Least squares, 93 / 107 MHz
      - gain 16917, T1 = T2 + 0.3 dB
-     - 7.50
-     - 2.62
-     - 2.62
-     - -56.5
+     - 7.49
+     - 2.66
+     - 2.66
+     - -56.4
    * - Least squares, 99.2 / 107 MHz, stopband weight 3
      - gain 16917, T1 = T2
-     - 7.50
-     - 2.59
-     - 2.60
-     - -51.9
+     - 7.48
+     - 2.62
+     - 2.63
+     - -51.7
    * - Least squares, 99.2 / 110 MHz
      - gain 16917, T1 = T2
-     - 7.50
-     - 2.54
+     - 7.48
      - 2.57
-     - -48.5
+     - 2.61
+     - -48.3
    * - Least squares, 99.2 / 114 MHz
      - gain 16917, T1 = T2
-     - 7.50
-     - 2.49
-     - 2.54
-     - -46.6
+     - 7.48
+     - 2.53
+     - 2.58
+     - -46.4
    * - Least squares, 99.2 / 120 MHz
      - gain 16917, T1 = T2
-     - 7.50
-     - 2.43
-     - 2.51
-     - -44.7
+     - 7.48
+     - 2.46
+     - 2.54
+     - -44.5
 
 At the same adjacent-channel power, every pulse shape we tried gives the
 same EVM within about 0.03 %, and the stage settings move it by less than
 that. The EVM only falls as the adjacent-channel power of the CFR output
-rises. The last two rows meet the EVM target. The 99.2 / 114 MHz pulse stays
-inside the -45 dBc allowed for the CFR output alone, but it uses up most of
-the room that the DPD needs (see EVM budget below), and the 99.2 / 120 MHz
-pulse fails the ACLR requirement before the PA adds anything. The table is
-printed by ``python3 dv/tests/cases_cfr.py --sweep``.
+rises. Only the last row meets the EVM target on these eight chains, and its
+pulse fails the ACLR requirement before the PA adds anything. The
+99.2 / 114 MHz pulse stays inside the -45 dBc allowed for the CFR output
+alone, but it still misses the EVM target and uses up most of the room that
+the DPD needs (see EVM budget below). The table is printed by
+``python3 dv/tests/cases_cfr.py --sweep``.
 
 EVM budget
 ~~~~~~~~~~
@@ -275,57 +328,57 @@ and ACLR are those of the same chain.
      - ACLR (dBc)
    * - Float cancellation, every peak, unlimited generators, excess after
        the pulses in flight, 2,047-tap pulse flat to 98.14 MHz and zero
-       from 99.14 MHz, thresholds 7.456 dB above the input RMS
+       from 99.14 MHz, thresholds 7.454 dB above the input RMS
      - Floor at a PAPR of 7.5 dB
-     - 7.500
-     - 2.600
-     - 6.759
-     - 2.581
+     - 7.499
+     - 2.602
+     - 6.770
+     - 2.584
      - -85.0
-   * - Thresholds lowered to 7.45 dB
+   * - Thresholds lowered to 7.43 dB
      - Residual samples and margin below 7.5 dB
-     - 7.494
-     - 2.610
-     - +0.054
-     - 2.592
+     - 7.476
+     - 2.647
+     - +0.237
+     - 2.629
      - -85.0
    * - Recommended 128-tap pulse
      - Pulse truncation and out-of-band residue
-     - 7.491
-     - 2.558
-     - -0.271
-     - 2.549
-     - -57.1
+     - 7.472
+     - 2.594
+     - -0.279
+     - 2.586
+     - -56.9
    * - Excess taken from the stage input
      - Over-cancellation
-     - 7.492
-     - 2.558
+     - 7.473
+     - 2.594
      - +0.002
-     - 2.550
-     - -57.1
+     - 2.586
+     - -56.9
    * - One peak per two-beat block
      - Missed peaks
-     - 7.492
-     - 2.558
+     - 7.473
+     - 2.594
      - +0.000
-     - 2.550
-     - -57.1
+     - 2.586
+     - -56.9
    * - Six generators per stage
      - Dropped peaks
-     - 7.492
-     - 2.558
+     - 7.473
+     - 2.594
      - +0.000
-     - 2.550
-     - -57.1
+     - 2.586
+     - -56.9
    * - Bit-accurate block
      - Arithmetic of excess and pulse
-     - 7.492
-     - 2.558
+     - 7.473
+     - 2.595
      - +0.001
-     - 2.550
-     - -57.1
+     - 2.586
+     - -56.9
 
-The parts sum to 6.54 %², an EVM of 2.558 %. The table is printed by
+The parts sum to 6.73 %², an EVM of 2.595 %. The table is printed by
 ``python3 dv/tests/cases_cfr.py --budget``, which also gives the floor of
 the other seven carriers and the hard clip below.
 
@@ -334,46 +387,47 @@ inside the carriers removes each peak with a pulse about five samples wide,
 which lowers the samples around the peak as well, and all of that energy
 lands on the subcarriers. On this carrier the floor alone is 2.60 %, and it
 is above 2.5 % on five of the eight carriers of the record (2.52 to
-2.60 %). A hard clip at T2 adds only 1.17 % to this carrier, but it puts the
-rest of its error across the whole 983 MHz (ACLR -41.4 dBc), so it is no
+2.60 %). A hard clip at T2 adds only 1.19 % to this carrier, but it puts the
+rest of its error across the whole 983 MHz (ACLR -41.2 dBc), so it is no
 floor for a CFR.
 
-The threshold step is the margin we leave below the PAPR target. The PAPR
-sits up to 0.045 dB above the thresholds. Of this, 0.040 dB is the drop of
-the mean output power, which every CFR causes because it removes power at
-the peaks. Samples left above T2 add less than 0.005 dB at the 0.01 % point.
-The PAPR then stays 0.005 to 0.008 dB under the target as margin.
+The threshold step is the margin we leave below the PAPR target. On this
+record the PAPR sits 0.043 to 0.046 dB above the thresholds. Of this, 0.040
+to 0.041 dB is the drop of the mean output power, which every CFR causes
+because it removes power at the peaks. Samples left above T2 add 0.002 to
+0.005 dB at the 0.01 % point. The PAPR then stays 0.024 to 0.027 dB under
+the target, more than the 0.02 dB we keep on every record.
 
 The recommended pulse is the one part that lowers the EVM. Its transition
 band runs from 93 to 107 MHz, so part of every pulse falls beyond the
 carrier edges, where no subcarrier sees it. The price is an adjacent-channel
-power of -57.1 dBc instead of -85 dBc.
+power of -56.9 dBc instead of -85 dBc.
 
 Over-cancellation, missed peaks, drops and the integer arithmetic add
-0.003 %² together, less than 0.001 % of EVM. Each stage cancels 920 to 980
-peaks in the 528,000 samples of a chain, so two peaks seldom meet in one
-block, and at most five of the six generators are busy at once. The few
-drops (at most one per stage and chain) are second peaks in a block. Stage 1
-takes 70 % of each excess and stage 2 cancels what is left, so the overlap
-of close pulses costs almost nothing. The bit-accurate output lies within 4 LSB of
-its float counterpart (one peak per block, six generators) on every sample
-of chains 0, 1 and 3. On chain 2 the float counterpart cancels one more
-stage 2 peak, which sits at the threshold, and 119 samples around it differ
-by more.
+0.003 %² together, less than 0.001 % of EVM. Each stage cancels 945 to
+1,015 peaks in the 528,000 samples of a chain, so two peaks seldom meet in
+one block, and all six generators of a stage are seldom busy at once. The
+few drops (at most one per stage and chain) are second peaks in a block.
+Stage 1 takes 70 % of each excess and stage 2 cancels what is left, so the
+overlap of close pulses costs almost nothing. The bit-accurate output lies
+within 4 LSB of its float counterpart (one peak per block, six generators)
+on every sample of all four chains.
 
 The budget therefore leaves nothing for a change of the search or the
 allocation. One peak per beat, an excess scaled by the pulses in flight and
-a stage 2 without residual samples would together recover at most the
-threshold and over-cancellation steps (0.056 %²), which takes this carrier
-from 2.558 % to about 2.547 %. We keep the RTL as it is. The only part large
+a stage 2 without residual samples would recover the over-cancellation step
+and the part of the threshold step that the samples above T2 cost. By the
+slope of the threshold step that is about 0.05 %², which takes this carrier
+from 2.595 % to about 2.585 %. We keep the RTL as it is. The only part large
 enough to reach the target is the out-of-band residue of the pulse, about
-0.3 %² more of it. The sweep above shows its price. The 99.2 / 114 MHz pulse
-reaches 2.49 % on the sweep records, with the CFR output at -46.6 dBc in the
-adjacent channel at worst. The DPD cannot remove power that is already in
-its input, and the closed loop meets -45 dBc at the PA output by 0.45 dB, so
-by power addition such a pulse would leave the PA output near -43 dBc (an
-estimate, the loop was not run with it). We keep the recommended pulse, and
-the EVM target stays open at 2.56 %.
+0.5 %² more of it. The sweep above shows its price. The 99.2 / 114 MHz pulse
+puts the CFR output at -46.4 dBc in the adjacent channel at worst and still
+reaches only 2.53 % on the sweep records. The DPD cannot remove power that
+is already in its input, and the closed loop meets -45 dBc at the PA output
+by 0.45 dB, so by power addition such a pulse would leave the PA output near
+-43 dBc (an estimate, the loop was not run with it). We keep the recommended
+pulse, and the EVM target stays open, at 2.774 % on the worst of the 32
+records.
 
 Actuator
 --------
