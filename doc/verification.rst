@@ -19,7 +19,7 @@ Checkers
    * - Checker
      - Rules
    * - ``sbd_apb_checker``
-     - APB4 response timing, no ``pready`` in reset, known read data
+     - APB4 response timing, one wait state only in the first cycle of an access phase outside reset that does not directly follow its setup phase, transfers held through reset and through the wait state, no ``pready`` in reset, known read data
    * - ``sbd_axis_checker``
      - ``tready`` and ``m_dac_valid`` in and after reset, zero data when not valid
    * - ``sbd_actuator_checker``
@@ -38,6 +38,11 @@ Checkers
      - every output sample above the CFR bound is counted in ``CFR_RESID`` and ``CFR_DROP2``
    * - Unit checkers
      - stream handshakes and operation order of capture, correlation engine, solver and table generator
+
+A check that looks at the cycle before, or at a history kept in the
+checker, takes the last reset cycle at its reset values. A request or a busy
+flag still high in a one-cycle reset therefore fails no check, and the first
+cycle after the reset is checked as any other.
 
 Top-level cases
 ---------------
@@ -92,8 +97,8 @@ Top-level cases
    * - ``dir_header_map``
      - every register read at the offsets of the C header, with its reset value
    * - ``cfr_target``
-     - both CFR stages on the CFR target signal, bit-exact, with PAPR and EVM
-       judged apart in ``cfr_target_figures`` (see below)
+     - both CFR stages on the CFR target signal, bit-exact, with the figures
+       judged apart in ``cfr_target_figures`` and ``cfr_records_*`` (see below)
    * - ``cfr_overload_random_*``
      - dense random peak trains with TDD gaps, counters matched to the model
    * - ``cfr_overload_lanes``
@@ -256,6 +261,16 @@ least one slot of 14 whole symbols in it.
        adaptation cases.
      - -45 dBc or better in both adjacent channels
 
+The figures are judged on 32 records of this signal on all four chains, and
+record 0 is the record of ``cfr_target``. ``cfr_records_0`` to
+``cfr_records_3`` take eight records each. They fail when any chain of any
+record has a PAPR above 7.48 dB (the target less a margin of 0.02 dB), an
+EVM on the subcarriers above 2.78 % (the listed miss) or a CFR output ACLR
+above -55 dBc. ``cfr_records_0`` also checks that the model's DAC output in
+``cfr_target`` equals the two CFR stages of the model run alone, which is
+how the other records are measured. ``cfr_target_figures`` judges the 2.5 %
+EVM target on the record of ``cfr_target`` and is a known failure.
+
 The reference is the CFR input, not the ideal constellation, so both EVM
 figures hold only what the CFR adds. The 2.5 % target is judged on the EVM
 on the subcarriers of every carrier, because the requirement is stated for
@@ -297,6 +312,11 @@ adaptation model and each a suite of ``make test``:
        refinement step length is the known failing check ``step_budget``
 
 ``unit_capture_edges`` is described with the capture window edges below.
+
+``unit_capture`` checks the Farrow taps within one LSB of the model. The
+bound of 0.5018 LSB against the exact Lagrange values (adaptation
+description, Farrow interpolator) comes from a run of ``sbd_align_taps`` over
+every value of ``mu`` outside the suite.
 
 Adaptation cases
 ----------------
@@ -506,6 +526,20 @@ top-level and closed-loop case.
      - a W1C of ``LATE_COMMIT`` one cycle before, in and one cycle after the
        cycle of its event, on every chain. The bit stays set in the first two
        and is clear in the third, with ``irq`` compared in every cycle
+   * - ``dir_late_commit_reset``
+     - a late ``COMMIT`` written in the cycle before a one-cycle reset, on every
+       chain, with the bound assertions on. There is no swap and no
+       ``LATE_COMMIT``, ``ACT_STATUS`` and ``IRQ_STATUS`` read their reset
+       values, and a late commit after the resets still raises its bit
+   * - ``dir_apb_held_reset``
+     - twenty transfers, each held through resets of 1 to 4 cycles from the
+       cycle before the reset and from every reset cycle but the last. Writes
+       of ``IRQ_ENABLE``, ``CFR_THR1``, ``SETTLE``, ``GAIN_LIMIT``,
+       ``SEQ_CTRL``, ``TBL_SLOPE``, ``PULSE_DATA``, ``COMMIT``, ``MEM_DATA``
+       and ``MEM_ADDR`` take effect in the second cycle after reset. A partial
+       write, a write to ``ID`` and an unmapped read are refused. Reads return
+       the value of the first cycle after reset (``BEAT_COUNT`` zero), and
+       ``pready`` is low in every held cycle and high at completion
    * - ``dir_irq_sources``
      - each of the 16 datapath status bits raised by its own event (a dropped
        peak, residual samples, a late commit, a saturated beat), first masked,
@@ -567,7 +601,9 @@ closed-loop ones are the suites ``loop_irq`` (the three ``irq_`` cases),
 (``engine_refused_read``). A
 plain access phase inside reset is a testbench error. Writes in reset are
 driven by the ``WRST`` command of the testbench in ``dir_apb_in_reset``, and a
-setup phase in the last reset cycle by ``edge_setup_in_reset`` below.
+setup phase in the last reset cycle by ``edge_setup_in_reset`` below. A
+transfer held through a reset is driven by the held form of ``W`` and ``R``
+in ``dir_apb_held_reset``.
 
 ``dir_register_walk`` found that a ``PULSE_DATA`` write with partial strobes
 was refused but still stepped the tap field of ``PULSE_ADDR``, which the
@@ -667,6 +703,21 @@ The case was first written to expect bypass still set, because the
 interface specification had no rule for it, and failed. The specification
 now states that an initialise clears bypass and keeps the shift, which
 ``loop_adapt`` also relies on, and the case checks that rule.
+
+The cases ``boundary_mem_reset`` and ``boundary_mem_reset_busy`` (suites
+``loop_boundary_mem_reset`` and ``loop_boundary_mem_reset_busy``) fill the
+``z`` buffer as ``boundary_mem_read`` does. Word 0 is taken from the
+stimulus at the beat that the capture timing of the interface specification
+gives, and 24 words read back must match it. Each run points ``MEM_ADDR`` at
+a far word of memory 0 or 1 and reads it. A reset of 1, 2 or 3 cycles
+follows, with a ``MEM_DATA`` read set up in the first cycle after it, in its
+last cycle, or held through it from the cycle before or from its first
+cycle. The read must return word 0 of memory 0, ``MEM_ADDR`` must then read
+1, and the next read must return word 1. In the busy case the reset falls in
+the select step of an iteration. A read whose setup phase, or the first
+cycle after a held read's reset, follows a one-cycle reset must be refused,
+and so must one set up in the last cycle of a two-cycle reset. ``MEM_ADDR``
+then stays 0 and the next read returns word 0.
 
 Colliding requests
 ~~~~~~~~~~~~~~~~~~
@@ -1453,7 +1504,9 @@ in commit when the try was steady.
        zero, so all 12 refinement steps run, one kept and one rolled back by
        the compare, then the first again at the reset threshold. No capture
        is retried, ``ITER_CYCLES`` is at most 250,000 and equals the cycles
-       from select to the last decide cycle found from ``irq``
+       from select to the last decide cycle found from ``irq``. The step
+       figures of the iteration table (adaptation description, Iteration) are
+       not checked one by one
    * - ``review_readback``
      - a solve at the reset loadings on two data taps, stopped in generate.
        ``dc`` is within -60 dB of the float64 solution of the loaded system
