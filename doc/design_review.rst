@@ -241,3 +241,38 @@ Test names are the case names of ``make test``.
      - ``python3 dv/tests/loop_verify.py --spread`` (no false discard in
        4,000 captures of identity tables and 40,000 of converged ones), and
        ``loop_adapt`` from identity tables.
+   * - An APB transfer whose access phase is held through a reset, set up
+       before the reset or in any reset cycle but the last, in resets of 1 to
+       4 cycles, completed with ``pready`` high and ``pslverr`` low in the
+       first cycle after reset and was dropped. Writes of ``IRQ_ENABLE``,
+       ``CFR_THR1`` and ``SETTLE`` were lost, and an ``ID`` read returned
+       zero.
+     - Data corruption
+     - Such a transfer gets one wait state. It is decoded in the first cycle
+       after reset with ``pready`` low and completes in the second. Any
+       access phase outside reset that does not directly follow its setup
+       phase gets the same wait state (interface specification, APB).
+     - ``dir_apb_held_reset``, and ``a_wait_state`` of ``sbd_apb_checker``
+       in every top-level and closed-loop run.
+   * - A ``MEM_DATA`` read set up in the first cycle after a one-cycle reset,
+       held through it, or set up in the last cycle of a two-cycle reset
+       returned the word at the address from before the reset instead of
+       word 0 of memory 0. After a one-cycle reset that cut an iteration, it
+       returned an older word without ``pslverr``.
+     - Data corruption
+     - While ``rst_n`` is low, the engine registers address word 0 of memory
+       0. The first reset cycle counts as busy when the engine was busy
+       before it (interface specification, Engine access rules), so the two
+       flops that delay ``busy`` for the refusal rule have no reset.
+     - ``loop_boundary_mem_reset``, ``loop_boundary_mem_reset_busy``.
+   * - The PAPR, EVM and CFR output ACLR of the CFR target shared one
+       verdict, so the known EVM miss hid a missed PAPR or ACLR. The
+       thresholds were set on one record, and on other records the PAPR
+       reached the target.
+     - Target missed
+     - PAPR and ACLR are judged apart on every chain of 32 records, and only
+       the EVM target is a known failure, with a ceiling at the listed
+       figure. The thresholds are 7.43 dB above the input RMS, which keeps
+       every record at least 0.02 dB under the PAPR target.
+     - ``cfr_records_0`` to ``cfr_records_3``, ``cfr_target_figures``,
+       ``cfr_target``.
