@@ -122,9 +122,10 @@ A ``W`` or ``R`` with ``hold`` is a transfer held through a reset. Its access
 phase starts ``hold`` cycles before ``cycle`` and its setup phase is in the
 cycle before that, which is either the cycle before the reset or a reset cycle
 other than the last. ``cycle`` must be the second cycle after the reset, and
-the bench checks that ``pready`` is low in every held cycle. The line comes
-after its ``RST`` in the file, even when its setup phase comes first, and the
-model sees an ordinary transfer in ``cycle``. For example, the lines
+the bench checks that ``pready`` is low in every held cycle and that ``prdata``
+is zero in the wait state of a write. The line comes after its ``RST`` in the
+file, even when its setup phase comes first, and the model sees an ordinary
+transfer in ``cycle``. For example, the lines
 
 .. code-block:: text
 

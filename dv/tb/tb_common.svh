@@ -419,6 +419,9 @@
       if (s_apb_pready !== 1'b0)
         mismatch(cycle, $sformatf("pready %b in held access phase to %h", s_apb_pready,
                                   command.addr));
+      if (command.kind == KIND_WRITE && !in_reset(cycle) && s_apb_prdata !== 32'h0)
+        mismatch(cycle, $sformatf("prdata %h in the wait state of a write to %h", s_apb_prdata,
+                                  command.addr));
       return;
     end
     if (access != cycle) return;
