@@ -123,6 +123,13 @@ class Case:
         cycle = self.now
         return self.read(BEAT_COUNT, (cycle - 1 - self.epoch) & MAX32)
 
+    def first_after_reset(self):
+        """Place the next transfer in the first cycle after the last reset, with its
+        setup phase in the last reset cycle."""
+        if self.reset_length == 0 or self.now != self.epoch + 1 or self.cmds[-1][0] != "RST":
+            raise ValueError(f"no reset ends just before cycle {self.now}")
+        self.now = self.epoch
+
     def reset(self, cycle, length):
         if cycle < self.now - 1:
             raise ValueError(f"reset at {cycle} overlaps an APB command")
