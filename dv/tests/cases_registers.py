@@ -195,7 +195,7 @@ class Registers:
         name, chain = key
         access = SPEC[name][0]
         if name == "BEAT_COUNT":
-            return (setup - self.case.epoch) & MAX32, False
+            return max(setup - self.case.epoch, 0) & MAX32, False
         if name == "IRQ_STATUS":
             return self.status(setup), False
         if name == "ACT_STATUS":
@@ -715,6 +715,96 @@ def apb_held_reset():
     return finish_trimmed(case)
 
 
+def apb_held_sweep(length):
+    """Transfers held through a reset of the given length, set up in the cycle before it
+    and in every reset cycle, each followed by a read of every register."""
+    case = Case(60000, 40 + length)
+    regs = Registers(case)
+    a = regs.addr
+    if UNMAPPED in regs.map:
+        raise AssertionError(f"{UNMAPPED:#05x} is no longer a gap in the register map")
+
+    # Reads of registers changed before the reset, writes, refused transfers and a late commit
+    def transfers(chain):
+        return [
+            ("W", a("IRQ_ENABLE"), 0x5, 0xF),
+            ("R", a("IRQ_ENABLE"), None, None),
+            ("W", a("CFR_THR1", chain), 0x1234 + 0x111 * chain, 0xF),
+            ("R", a("CFR_THR1", chain), None, None),
+            ("W", a("SETTLE"), 77, 0xF),
+            ("R", a("SETTLE"), None, None),
+            ("W", a("MU"), 0x2345, 0xF),
+            ("R", a("RETRY"), None, None),
+            ("R", a("ID"), None, None),
+            ("R", a("BEAT_COUNT"), None, None),
+            ("W", a("ID"), 0, 0xF),
+            ("W", a("CFR_THR2", chain), 0x0101, 0x3),
+            ("R", UNMAPPED, None, None),
+            ("W", a("COMMIT", chain), chain % 3, 0xF),
+        ]
+
+    # Registers away from their reset values, so that a read decoded before the reset shows
+    def dirty(chain):
+        regs.write(a("IRQ_ENABLE"), 0x1F0F0)
+        regs.write(a("CFR_THR1", chain), 0x4321)
+        regs.write(a("CFR_THR2", chain), 0x5432)
+        regs.write(a("SETTLE"), 300)
+        regs.write(a("MU"), 0x1111)
+        regs.write(a("RETRY"), 0x00200002)
+
+    # Set up in the last reset cycle the transfer has no wait state, and serves as a control
+    for position in range(-1, length):
+        chain = (position + 1) % CHAINS
+        control = position == length - 1
+        for kind, addr, data, strb in transfers(chain):
+            name = regs.map.get(addr, (None,))[0]
+            # The read data of a transfer set up in a one-cycle reset is taken before the
+            # registers clear, so only writes go there
+            if kind == "R" and control and length == 1:
+                continue
+            dirty(chain)
+            start = case.now + 2
+            regs.reset(start, length)
+            setup = start + position
+            if control:
+                case.first_after_reset()
+                setup = None
+            if kind == "W":
+                regs.write(addr, data, strb=strb, setup=setup)
+            else:
+                regs.read(addr, setup=setup)
+
+            # A commit shows the cycle of the write, in ACT_STATUS at once and LATE_COMMIT later
+            if name == "COMMIT":
+                regs.read(a("ACT_STATUS", chain))
+                regs.read(a("IRQ_STATUS"))
+                case.skip_to(case.now + LATE_VISIBLE + 1)
+            elif kind == "W" and addr in regs.map and SPEC[name][0] == "RW":
+                regs.read(addr)
+            regs.sweep()
+    return finish_trimmed(case)
+
+
+def apb_held_sweep_1():
+    """Transfers held through a one-cycle reset, with every register read after each."""
+    return apb_held_sweep(1)
+
+
+def apb_held_sweep_2():
+    """Transfers held through a two-cycle reset, with every register read after each."""
+    return apb_held_sweep(2)
+
+
+def apb_held_sweep_3():
+    """Transfers held through a three-cycle reset, with every register read after each."""
+    return apb_held_sweep(3)
+
+
+def apb_held_sweep_4():
+    """Transfers held through a four-cycle reset, with every register read after each."""
+    return apb_held_sweep(4)
+
+
 def late_commit_clear():
     """LATE_COMMIT cleared by W1C one cycle before, in and one cycle after the cycle of its event."""
     case = Case(400, 33)
@@ -768,4 +858,8 @@ CASES = [
     ("dir_apb_held_reset", apb_held_reset),
     ("dir_late_commit_clear", late_commit_clear),
     ("dir_late_commit_reset", late_commit_reset),
+    ("dir_apb_held_sweep_1", apb_held_sweep_1),
+    ("dir_apb_held_sweep_2", apb_held_sweep_2),
+    ("dir_apb_held_sweep_3", apb_held_sweep_3),
+    ("dir_apb_held_sweep_4", apb_held_sweep_4),
 ]
