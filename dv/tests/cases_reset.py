@@ -6,6 +6,7 @@ from cases_directed import (ACT_CTRL, ACT_STATUS, CFR_CTRL, CFR_DROP1, CFR_THR1,
                             TBL_ADDR, TBL_GAIN, TBL_SLOPE, Case, cfr_pulse, cfr_setup,
                             load_pulse, reg, require, word)
 from cases_header import load_header
+from cases_registers import finish_trimmed
 
 H = load_header()
 
@@ -321,8 +322,82 @@ def reset_edges():
     return case.finish()
 
 
+# Commits cut short by a reset
+
+LATE_BITS = 0xF << H.SBD_IRQ_LATE_COMMIT_SHIFT
+
+# Reset start after the COMMIT write, and its length
+COMMIT_RESETS = ((1, 1), (2, 1), (3, 1), (1, 2))
+
+
+def commit_then_reset(case, chain, lane, beat, gap, length):
+    """COMMIT at C for the point (beat, lane), then a reset from C + gap. The request is
+    dropped with everything else, so the status reads as after any reset."""
+    case.write(H.SBD_REG_IRQ_ENABLE, LATE_BITS)
+    case.write(reg(chain, COMMIT_BEAT), beat)
+    commit = case.write(reg(chain, COMMIT), lane)
+    # Pending and not yet swapped in the setup cycle C + 1
+    if gap >= 3:
+        case.read(reg(chain, ACT_STATUS), 0b10)
+    case.reset(commit + gap, length)
+
+    for k in range(CHAINS):
+        case.read(reg(k, ACT_STATUS), 0)
+    case.read(H.SBD_REG_IRQ_STATUS, 0)
+    case.read(H.SBD_REG_IRQ_ENABLE, 0)
+    case.read(reg(chain, COMMIT_BEAT), 0)
+    case.write(H.SBD_REG_IRQ_ENABLE, LATE_BITS)
+    return commit
+
+
+def reset_after_late_commit():
+    """A reset of one or two cycles, starting one to three cycles after a late commit, on
+    every chain."""
+    case = Case(1200, 44)
+    case.noise(range(CHAINS), 0, case.cycles, RADIUS)
+    for chain in range(CHAINS):
+        for index, (gap, length) in enumerate(COMMIT_RESETS):
+            case.skip_to(case.now + 8)
+            passed = case.now - case.epoch - 4
+            commit_then_reset(case, chain, (chain + index) % LANES, passed, gap, length)
+
+            # Past the cycle in which LATE_COMMIT would have been seen
+            case.skip_to(case.now + 4)
+            case.read(reg(chain, ACT_STATUS), 0)
+            case.read(H.SBD_REG_IRQ_STATUS, 0)
+    return finish_trimmed(case)
+
+
+def reset_before_commit_point():
+    """A reset while a commit waits for its point, between the cycle after the write and
+    the point, on every chain."""
+    case = Case(6000, 45)
+    case.noise(range(CHAINS), 0, case.cycles, RADIUS)
+    index = 0
+    for chain in range(CHAINS):
+        for ahead in (0, 1, 2, 3, 16):
+            resets = [(gap, length) for gap, length in COMMIT_RESETS if gap <= max(ahead, 1)]
+            if (ahead, 1) not in resets and ahead:
+                resets.append((ahead, 1))
+            for gap, length in resets:
+                # A reset ahead of the commit keeps the point's name small
+                case.reset(case.now + 1, 2)
+                case.skip_to(case.now + 4)
+                point = case.now + 4 + 1 + ahead - case.epoch
+                commit_then_reset(case, chain, index % LANES, point, gap, length)
+                index += 1
+
+                # The beat counter restarts at the reset, so the point's name comes round again
+                case.skip_to(case.epoch + point + 6)
+                case.read(reg(chain, ACT_STATUS), 0)
+                case.read(H.SBD_REG_IRQ_STATUS, 0)
+    return finish_trimmed(case)
+
+
 CASES = [
     ("reset_cfr", reset_cfr),
     ("reset_actuator", reset_actuator),
     ("reset_edges", reset_edges),
+    ("reset_after_late_commit", reset_after_late_commit),
+    ("reset_before_commit_point", reset_before_commit_point),
 ]
