@@ -252,7 +252,8 @@ Test names are the case names of ``make test``.
        after reset with ``pready`` low and completes in the second. Any
        access phase outside reset that does not directly follow its setup
        phase gets the same wait state (interface specification, APB).
-     - ``dir_apb_held_reset``, and ``a_wait_state`` of ``sbd_apb_checker``
+     - ``dir_apb_held_reset``, ``dir_apb_held_sweep_1`` to
+       ``dir_apb_held_sweep_4``, and ``a_wait_state`` of ``sbd_apb_checker``
        in every top-level and closed-loop run.
    * - A ``MEM_DATA`` read set up in the first cycle after a one-cycle reset,
        held through it, or set up in the last cycle of a two-cycle reset
@@ -276,3 +277,12 @@ Test names are the case names of ``make test``.
        every record at least 0.02 dB under the PAPR target.
      - ``cfr_records_0`` to ``cfr_records_3``, ``cfr_target_figures``,
        ``cfr_target``.
+   * - A one-cycle reset in the cycle after a late ``COMMIT`` made ``a_late``
+       of the actuator checker fire in the cycle after the reset
+       (``commit_late 0``), on every chain, while the ports matched the
+       specification.
+     - False alarm of a checker
+     - A commit request in a reset cycle takes nothing for ``a_late``
+       (interface specification, Reset and Commit), and every checker takes
+       the last reset cycle at its reset values.
+     - ``reset_after_late_commit``, ``dir_late_commit_reset``.

@@ -540,6 +540,32 @@ top-level and closed-loop case.
        write, a write to ``ID`` and an unmapped read are refused. Reads return
        the value of the first cycle after reset (``BEAT_COUNT`` zero), and
        ``pready`` is low in every held cycle and high at completion
+   * - ``dir_apb_held_sweep_1`` to ``dir_apb_held_sweep_4``
+     - fourteen transfers, each held through a reset of 1, 2, 3 or 4 cycles
+       from the cycle before the reset and from every reset cycle but the
+       last, and the same set up in the last reset cycle as a zero-wait
+       control. ``IRQ_ENABLE``, ``CFR_THR1``, ``CFR_THR2``, ``SETTLE``,
+       ``MU`` and ``RETRY`` are moved off their reset values first. Held
+       writes of ``IRQ_ENABLE`` (0x5), ``CFR_THR1``, ``SETTLE`` and ``MU``
+       read back, held reads of those registers, ``RETRY``, ``ID`` and
+       ``BEAT_COUNT`` return the value of the first cycle after reset, a
+       write to ``ID``, a partial write to ``CFR_THR2`` and an unmapped read
+       answer ``pslverr`` after the wait state, and a late ``COMMIT`` shows
+       in ``ACT_STATUS`` in the next transfer and in ``LATE_COMMIT`` three
+       cycles later. Every register is read after each transfer
+   * - ``reset_after_late_commit``
+     - a late ``COMMIT`` followed by a one-cycle reset one, two or three
+       cycles later, or a two-cycle reset in the next cycle, on every chain in
+       traffic, with the bound assertions on. ``ACT_STATUS`` of every chain,
+       ``IRQ_STATUS`` (also after the cycle in which ``LATE_COMMIT`` would
+       have shown) and ``COMMIT_BEAT`` read their reset values, and ``irq``
+       stays low with the late commit bits enabled again
+   * - ``reset_before_commit_point``
+     - the same with a commit whose point is 0, 1, 2, 3 or 16 beats after the
+       first beat that can take it, and resets from the cycle after the write
+       to the cycle before the point (at the point for the nearest one).
+       ``ACT_STATUS`` stays at its reset value after the point's name comes
+       round again in the beat count after the reset
    * - ``dir_irq_sources``
      - each of the 16 datapath status bits raised by its own event (a dropped
        peak, residual samples, a late commit, a saturated beat), first masked,
@@ -603,7 +629,9 @@ plain access phase inside reset is a testbench error. Writes in reset are
 driven by the ``WRST`` command of the testbench in ``dir_apb_in_reset``, and a
 setup phase in the last reset cycle by ``edge_setup_in_reset`` below. A
 transfer held through a reset is driven by the held form of ``W`` and ``R``
-in ``dir_apb_held_reset``.
+in ``dir_apb_held_reset`` and ``dir_apb_held_sweep_1`` to
+``dir_apb_held_sweep_4``, and the testbench checks that ``prdata`` is zero
+in the wait state of a held write.
 
 ``dir_register_walk`` found that a ``PULSE_DATA`` write with partial strobes
 was refused but still stepped the tap field of ``PULSE_ADDR``, which the
