@@ -58,8 +58,9 @@ below target.
   generation with a gain clamp, commit at a named point, verify over 4,096
   samples with a steadiness check in 16 segments, rollback, round-robin
   sequencing.
-- APB4 register block with zero wait states, one interrupt with nine kinds of
-  source, and a C header (`include/sbd_regs.h`).
+- APB4 register block with zero wait states, except one for a transfer held
+  through a reset, one interrupt with nine kinds of source, and a C header
+  (`include/sbd_regs.h`).
 
 ## Layout
 
@@ -102,10 +103,11 @@ OpenROAD flow and run outside CI.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Transmit datapath against the model | bit-exact | bit-exact, 60 top-level cases | `make test` |
-| PAPR at 0.01 % CCDF after CFR, worst chain | 7.5 dB or less | 7.49 dB | `make test` (`cfr_target_figures`) |
-| CFR-added EVM on the subcarriers, worst carrier | 2.5 % rms or less | 2.56 % (2.55 % over the whole band) | `make test` (`cfr_target_figures`) |
+| PAPR at 0.01 % CCDF after CFR, every chain of 32 records | 7.5 dB or less | 7.469 to 7.479 dB at thresholds 7.43 dB above the input RMS, every record at least 0.02 dB under the target | `make test` (`cfr_records_*`) |
+| CFR-added EVM on the subcarriers, worse carrier of every chain of 32 records | 2.5 % rms or less | 2.371 to 2.774 % (2.389 to 2.788 % over the whole band), 2.595 % on the record of `cfr_target` | `make test` (`cfr_records_*`, `cfr_target_figures`) |
+| Adjacent-channel power of the CFR output, 32 records | -55 dBc or better (design description, 10 dB inside the -45 dBc at the PA output) | -57.4 to -55.6 dBc | `make test` (`cfr_records_*`) |
 | Accumulators at the top level against the model | bit-exact | bit-exact, all 16 lane rotations identical | `make test` (`adapt_checks`, `loop_control_rotations`) |
-| One iteration for one chain, 12 refinement steps | 250,000 cycles or less | 244,872 cycles with every refinement step, 238,920 at the reset refinement threshold | `make test` (`loop_review_budget`, `adapt_checks`) |
+| One iteration for one chain, 12 refinement steps | 250,000 cycles or less | 244,872 cycles with every refinement step, 240,726 at the reset refinement threshold | `make test` (`loop_review_budget`, `adapt_checks`) |
 | Refined solver error, condition number up to 1e6 | -60 dB or better | at zero refined loading against the float64 solution of A·x = b: -93.1 dB at 1e6 (unrefined -0.5 dB), -140.3 dB at 1e4 (unrefined -33.4 dB). At the reset loadings of 8 against the loaded system: -114.3 dB at 1e6 (unrefined -4.9 dB) | `make test` (`unit_solver`) |
 | ACLR at the PA output without DPD | none | -30.4 to -30.8 dBc | `make test` (`loop_baseline`) |
 | ACLR after four iterations, worst chain and side | -45 dBc or better | -46.05 dBc (all chains -46.05 to -46.90 dBc) | `make test` (`loop_adapt`) |
@@ -199,12 +201,14 @@ clock root, and has not been run again since.
 
 | Issue | Reason |
 |---|---|
-| CFR-added EVM 2.56 % on the worst carrier | Target 2.5 %, judged on the demodulated subcarriers, best figure 2.56 % at a PAPR of 7.49 dB (2.55 % over the band). Three attempts: a sweep of thresholds, gains, windows and pulse widths, a least-squares pulse for the two carriers, and an EVM budget against a float counterpart of the same cancellation (design description, CFR section, EVM budget; `python3 dv/tests/cases_cfr.py --budget`). The budget puts almost all of the error in the floor of peak cancellation at the threshold: float cancellation with unlimited generators and a pulse kept inside the carriers gives 2.60 % on that carrier, and the search, allocation and arithmetic of the block add 0.003 %² to the squared EVM. So no change of the search or allocation can reach the target. A wider pulse (99.2/114 MHz) gives 2.49 % at a CFR output ACLR of -46.6 dBc, which would leave too little for the DPD, whose closed loop meets -45 dBc by 0.45 dB; it was not run in the loop. `cfr_target_figures` is a known failure. |
+| CFR-added EVM 2.78 % on the worst carrier | Target 2.5 %, judged on the demodulated subcarriers. Over 32 records of the CFR target signal on all four chains, with thresholds 7.43 dB above the input RMS that keep the PAPR of every record at least 0.02 dB under 7.5 dB, the worst carrier reaches 2.774 % (2.788 % over the band), and every record has a carrier above 2.5 %. `cfr_records_*` fail above 2.78 %. Three attempts: a sweep of thresholds, gains, windows and pulse widths, a least-squares pulse for the two carriers, and an EVM budget against a float counterpart of the same cancellation (design description, CFR section, EVM budget; `python3 dv/tests/cases_cfr.py --budget`). The budget puts almost all of the error in the floor of peak cancellation at the threshold: float cancellation with unlimited generators and a pulse kept inside the carriers gives 2.60 % on the worst carrier of the `cfr_target` record, and the search, allocation and arithmetic of the block add 0.003 %² to the squared EVM. So no change of the search or allocation can reach the target. A wider pulse (99.2/114 MHz) still gives 2.53 % on the sweep records at a CFR output ACLR of -46.4 dBc, and only a 99.2/120 MHz pulse reaches 2.46 %, with the CFR output already at -44.5 dBc. `cfr_target_figures` (the 2.5 % target on the `cfr_target` record, 2.595 %) is a known failure. |
 | Verify spread on a chain with index shift 1 | With the 4,096-sample verify window, unchanged tables exceed the reset margin of 0.578 in 0.38 % of verify pairs over all chains and in 1.42 % on the chain with index shift 1, whose three standard deviations need 0.861 (the field now holds it). Tables two times worse pass the verify 2.9 to 4.5 % of the time on the other chains and 12.6 % on that chain (adaptation description, Verify margin; `python3 dv/tests/loop_verify.py --spread`). The spread model runs at a `LOADING` of 2, the reset value before the loading was raised to 8, and has not been run at 8. |
 | ACLR margin after eight iterations | Chain 2 ends eight iterations at -45.11 dBc in its lower adjacent channel, 0.11 dB inside the target, so a small change of the bench or the loop can make that check of `loop_adapt` fail. After four iterations every chain has at least 1.05 dB of margin. |
 | Loading of the closed-loop control cases | The configure step shared by most closed-loop control cases writes `LOADING` 2, the reset value before it was raised to 8, so those cases run the factor at 2 and the refinement at the reset 8. They judge control outcomes against the model at those settings, but carry the pivot risk of a loading of 2 that the reset value removes. |
 | Checks weaker than their figures | `unit_solver` prints the refined error at the reset loadings against the loaded system (-114.3 dB at 1e6) but only checks that refinement does not make it worse. `verify_refined_tables` checks that each rollback is justified and cannot fail on a refinement of the unloaded matrix. `adapt_solution` checks the refinement figure on its last run only. `settings_margin` prints the error ratios of its two runs without checking them again. The `loop_review_worse_*` cases take the capture before the commit to be the same in their two runs, which they check only through the alignment registers and the step times. In the review cases whose capture after the commit is steady the compare itself is not judged, the edge runs place a disturbance 96 samples into the first or last segment only, and the partial solution reads all start at even word indices. The saturation of `DISCARD_UNSTEADY` and a write that meets a count are not tested directly (the counter shares its logic with the other four). Only the closed-loop cases show that the solver's vector is in place in the cycle the correlator starts. |
-| Refinement step of 1,886 cycles | The plan allows about 1,400, and 12 steps take about 22,600 cycles against 17,000. The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
+| Refinement step of 1,886 cycles | The plan allows about 1,400. On the closed-loop bench 12 steps take 22,301 cycles, which the adaptation description budgets at 22,400 (section Iteration). The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
+| Farrow taps against the model | The taps go through intermediate roundings, and for 205 of the 65,536 values of `mu` one or two taps are one LSB off the nearest Q2.16 value, which the adaptation model holds (adaptation description, Farrow interpolator). The closed-loop checks `*/farrow` and `first/farrow` compare the read taps with the model exactly, so a capture whose fraction lands on one of those values fails them although the block is right. `unit_capture` allows one LSB. |
+| Read-busy flops without reset | The two flops of `sbd_engine_regs` that delay `busy` for the refusal of a `MEM_DATA` read have no reset, because the first cycle of a reset must still show an engine that was busy before it. They are known from the third reset cycle on, so after a power-on reset of fewer than three cycles a `MEM_DATA` read set up in the first cycle after it can answer an unknown `pslverr`. Every bench resets for at least three cycles. |
 | Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 40 to 60 minutes here beside the test runs, and only one runs at a time, so 13 of the 60 units have not been laid out with the present SDC: `corr_operands`, `solver_vec`, `corr_basis`, `corr_lane`, `align_gain`, `pass_core`, `act_lane`, `cfr_gen`, `coef_store`, `cfr_peak`, `corr_sums`, `reader` and `corr_steady`. Each of the first twelve was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner (`solver_vec` +619 ps and `corr_operands` +1,042 ps after their readback registers). Units whose RTL changed after their layout, and whose figures in the table are therefore from the earlier RTL: `engine_regs` and `sequencer` (the unsteady counter and reason), `solver_cache` (the operand index output removed), and `align_ctrl`, `capture_rules`, `corr_control`, `corr_readback`, `solver_load`, `pass_scale` and `solver_update` (the longer verify, the steadiness check and the registered readback). One unit passed with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
 | Hold before placement | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout, whose hold repair closes the same path in the `cfr_subtract` unit at +6.7 ps. The whole block has not been laid out. |
 | Formal depth | The sequencer bound of 296 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries, the unsteady retry included), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
@@ -215,4 +219,4 @@ clock root, and has not been run again since.
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 1,454 beats. |
 | Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. The check does not see the options that the coverage wrapper adds, so a coverage build left from an older wrapper can be reused. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
-| CFR figures from the model output | `cfr_target_figures` measures the model's DAC output, which `cfr_target` shows equal to the RTL's DAC bus in every cycle of the same record. The RTL output itself is not dumped for the figures. |
+| CFR figures from the model output | `cfr_target_figures` measures the model's DAC output, which `cfr_target` shows equal to the RTL's DAC bus in every cycle of the same record. `cfr_records_0` shows that output equal, sample for sample, to the two CFR stages of the model run alone, and the other 31 records are measured that way. The RTL output itself is not dumped for the figures. |
