@@ -37,7 +37,9 @@ every step) each have a case on the whole block, and constrained-random soak
 cases mix them at the top level and in the closed loop. Cases written from the
 interface specification and the adaptation description, and audits of where
 requests meet, found seven faults that let wrong data reach the output or the
-tables in use. All are mended, each with its case. This is not yet release
+tables in use, and cases of resets in mid-transfer found two that lost an APB
+write or returned a stale memory word. All are mended, each with its case.
+This is not yet release
 1.0: the layout of the block unit by unit is under way, the CFR-added EVM
 misses its target, and the known issues below list what else is missing or
 below target.
