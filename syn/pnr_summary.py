@@ -81,7 +81,8 @@ def unit_result(root, unit):
 
 def passed(result):
     return (result["unrouted"] == 0 and result["drc"] == 0
-            and result["slack"][("WC", "setup")] >= 0 and result["slack"][("BC", "hold")] >= 0)
+            and all(result["slack"][(corner, check)] >= 0
+                    for corner in CORNERS for check in ("setup", "hold")))
 
 
 def main():
@@ -111,7 +112,7 @@ def main():
         fields.append(verdict)
         print("  ".join(f"{str(field):>10}" for field in fields))
     print(f"{len(args.units) - failures} of {len(args.units)} units pass"
-          " (slack in ps, setup checked at WC and hold at BC)")
+          " (slack in ps, setup and hold checked at WC and BC)")
     return 1 if failures else 0
 
 
