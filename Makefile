@@ -215,7 +215,7 @@ pnr-sta:
 	test -n "$(PNR_UNIT.$(UNIT))" || { echo "unknown layout unit $(UNIT)"; exit 1; }
 	set -o pipefail; SBD_TOP=$(word 1,$(PNR_UNIT.$(UNIT))) SBD_NETLIST=$(PNR_RESULTS)/1_2_yosys.v \
 	  SBD_SDC=$(CURDIR)/syn/constraint.sdc SBD_STAGE=synth SBD_WC_LIBS="$(SYN_WC_LIBS)" SBD_BC_LIBS="$(SYN_BC_LIBS)" \
-	  sta -no_init -exit syn/sta.tcl | tee $(PNR_DIR)/$(UNIT)/sta.txt
+	  SBD_PATH_KINDS=1 sta -no_init -exit syn/sta.tcl | tee $(PNR_DIR)/$(UNIT)/sta.txt
 	grep -q "^worst slack max" $(PNR_DIR)/$(UNIT)/sta.txt
 
 include dv/gates/gates.mk

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cells, area, macros and worst slack of the chain, the engine and the whole block."""
+"""Cells, area, macros and worst slack of the chain, the engine and the whole block, failing on negative slack."""
 
 import argparse
 import os
@@ -7,6 +7,7 @@ import re
 import sys
 
 ENDPOINT = re.compile(r"\s(-?[0-9.]+) \((MET|VIOLATED)\)\s*$")
+CHECKS = (("setup", "WC", "slow"), ("setup", "BC", "fast"), ("hold", "WC", "slow"), ("hold", "BC", "fast"))
 
 
 def fail(message):
@@ -38,6 +39,20 @@ def worst_slack(text, title, path):
     if not slacks:
         fail(f"{path}: no endpoints in section '{title}'")
     return min(slacks)
+
+
+def checked_slacks(text, name, path):
+    """Worst slack of each check from its endpoint section, matched against the summary line."""
+    summary = "\n".join(section(text, "summary", path))
+    slacks = []
+    for check, corner, speed in CHECKS:
+        slack = worst_slack(text, f"{check}, {speed} corner", path)
+        label = f"worst {check} slack {corner}"
+        reported = float(value(summary, r"^" + label + r" (-?[0-9.]+)$", path))
+        if abs(reported - slack) > 0.01:
+            fail(f"{name}: {label} {reported} but {slack} in the endpoint report")
+        slacks.append(slack)
+    return slacks
 
 
 def value(text, pattern, path):
@@ -93,10 +108,8 @@ def main():
         stat_path = os.path.join(base, "reports", "asap7", unit, "base", "synth_stat.txt")
         sta_path = os.path.join(base, "sta.txt")
         cells, area, macro_count = yosys_stat(stat_path, unit, macros)
-        sta = read(sta_path)
-        setup = worst_slack(sta, "setup, slow corner", sta_path)
-        hold = worst_slack(sta, "hold, fast corner", sta_path)
-        rows.append((unit, cells, area, macro_count, setup, hold))
+        slacks = checked_slacks(read(sta_path), unit, sta_path)
+        rows.append((unit, cells, area, macro_count, slacks))
 
         # The joined netlist must hold the unit as synthesized
         if unit not in joined:
@@ -108,8 +121,7 @@ def main():
     # Whole block from the joined netlist
     sta_path = os.path.join(args.full_dir, "sta.txt")
     sta = read(sta_path)
-    setup = worst_slack(sta, "setup, slow corner", sta_path)
-    hold = worst_slack(sta, "hold, fast corner", sta_path)
+    slacks = checked_slacks(sta, args.top, sta_path)
     summary = "\n".join(section(sta, "summary", sta_path))
     leaf_cells = int(value(summary, r"^leaf cells (\d+)$", sta_path))
     if args.top not in joined:
@@ -117,24 +129,29 @@ def main():
     cells, area, macro_count = joined[args.top]
     if leaf_cells != cells:
         fail(f"{args.top}: OpenSTA links {leaf_cells} cells, the joined netlist has {cells}")
-    for label, slack in (("setup slack WC", setup), ("hold slack BC", hold)):
-        reported = float(value(summary, r"^worst " + label + r" (-?[0-9.]+)$", sta_path))
-        if abs(reported - slack) > 0.01:
-            fail(f"{args.top}: worst {label} {reported} but {slack} in the endpoint report")
-    rows.append((args.top, cells, area, macro_count, setup, hold))
+    rows.append((args.top, cells, area, macro_count, slacks))
 
     usage = read(os.path.join(args.full_dir, "sta_usage.txt"))
     memory = int(value(usage, r"Maximum resident set size \(kbytes\): (\d+)", "sta_usage.txt"))
     elapsed = value(usage, r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", "sta_usage.txt")
 
-    print(f"{'Block':<12}{'Cells':>12}{'Area (um2)':>14}{'Macros':>8}{'Setup WC (ps)':>15}{'Hold BC (ps)':>14}")
-    for name, cells, area, macro_count, setup, hold in rows:
-        print(f"{name:<12}{cells:>12,}{area:>14,.1f}{macro_count:>8}{setup:>+15.1f}{hold:>+14.1f}")
+    header = f"{'Block':<12}{'Cells':>12}{'Area (um2)':>14}{'Macros':>8}"
+    header += "".join(f"{check.capitalize() + ' ' + corner:>12}" for check, corner, _ in CHECKS)
+    print(header + "  Result")
+    failures = 0
+    for name, cells, area, macro_count, slacks in rows:
+        verdict = "pass" if min(slacks) >= 0 else "FAIL"
+        failures += verdict != "pass"
+        line = f"{name:<12}{cells:>12,}{area:>14,.1f}{macro_count:>8}"
+        line += "".join(f"{slack:>+12.1f}" for slack in slacks)
+        print(line + "  " + verdict)
     for line in read(join_path).splitlines():
         if line.startswith(("dropped", "deduplicated", "renamed", "module name clashes", "instances")):
             print(line)
     print(f"whole-block timing: {memory / 1048576:.1f} GiB peak, {elapsed} wall time")
+    print(f"{len(rows) - failures} of {len(rows)} pass (slack in ps, setup and hold at WC and BC)")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
