@@ -20,13 +20,60 @@ if {[llength $clock_ports] > 0} {
   create_clock -name clk -period $clk_period
 }
 
+# Ports of the block
+# A unit port wired to a port of the block keeps the block's own budget,
+# because its other side lies outside the block. These are found by name,
+# and the table lists the ports that the block renames on the way down.
+set block_port_names {s_apb_* irq s_axis_* m_dac_* m_obs_sel}
+array set block_ports_renamed {
+  sbd_chain         s_data
+  sbd_chain_input   s_data
+  sbd_engine        s_obs_data
+  sbd_capture       s_obs_data
+  sbd_capture_rules s_obs_data
+}
+set design [current_design]
 set reset_ports [get_ports -quiet rst_n]
-set data_inputs [all_inputs]
-foreach port [concat $clock_ports $reset_ports] {
-  set data_inputs [lsearch -inline -all -not -exact $data_inputs $port]
+set data_inputs {}
+set block_inputs {}
+set unit_inputs {}
+set block_outputs {}
+set unit_outputs {}
+set patterns $block_port_names
+if {[info exists block_ports_renamed($design)]} {
+  lappend patterns {*}$block_ports_renamed($design)
+}
+proc block_port {port} {
+  if {$::design eq "sbd_dpd"} {
+    return 1
+  }
+  regsub {\[[0-9]+\]$} [get_name $port] {} bus
+  foreach pattern $::patterns {
+    if {[string match $pattern $bus]} {
+      return 1
+    }
+  }
+  return 0
+}
+foreach port [all_inputs] {
+  if {[get_name $port] in {clk rst_n}} {
+    continue
+  }
+  lappend data_inputs $port
+  if {[block_port $port]} {
+    lappend block_inputs $port
+  } else {
+    lappend unit_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  if {[block_port $port]} {
+    lappend block_outputs $port
+  } else {
+    lappend unit_outputs $port
+  }
 }
 
-# Port budgets: 30 % of the cycle outside the block at most, 50 ps hold.
 # The flops of the neighbouring units sit on the same clock tree, so in
 # layout the port delays count from the clock as it reaches one of our own
 # flops, not from the clock root. Without that, every input that goes
@@ -38,19 +85,71 @@ if {$sbd_stage eq "layout"} {
     set reference [list -reference_pin [lindex $clock_pins 0]]
   }
 }
-set_input_delay  -clock clk -max 900 {*}$reference $data_inputs
-set_input_delay  -clock clk -min 50  {*}$reference $data_inputs
-set_output_delay -clock clk -max 900 {*}$reference [all_outputs]
-set_output_delay -clock clk -min 50  {*}$reference [all_outputs]
 
-# The reset fans out to every flop and is only buffered during placement,
-# so the netlist checks leave it untimed. In layout it gets the same budgets
-# as the data pins, which also times the reset gating of the output valids.
-if {[llength $reset_ports] > 0} {
-  if {$sbd_stage eq "layout"} {
-    set_input_delay -clock clk -max 900 {*}$reference $reset_ports
-    set_input_delay -clock clk -min 50  {*}$reference $reset_ports
-  } else {
-    set_false_path -from $reset_ports
+# Budgets against clk, skipped where a unit has no such port
+proc input_budget {ports max min} {
+  if {[llength $ports] > 0} {
+    set_input_delay -clock clk -max $max {*}$::reference $ports
+    set_input_delay -clock clk -min $min {*}$::reference $ports
   }
+}
+proc output_budget {ports max min} {
+  if {[llength $ports] > 0} {
+    set_output_delay -clock clk -max $max {*}$::reference $ports
+    set_output_delay -clock clk -min $min {*}$::reference $ports
+  }
+}
+
+# Block budgets
+# Up to 30 % of the cycle outside the block for setup, and 50 ps for hold
+set block_max 900
+set block_min 50
+input_budget  $block_inputs  $block_max $block_min
+output_budget $block_outputs $block_max $block_min
+
+# Unit budgets
+# Both units at a boundary share one point in the cycle, so a path through
+# any number of units adds up to at most one cycle. For setup the point is
+# the half cycle: the driving unit must settle its output by then and the
+# receiving unit may take the rest. For hold it is 20 ps after the clock,
+# which clock-to-output alone gives: the driving unit must keep its old
+# value until then and the receiving unit may assume no earlier change.
+# Note that a path crossing a unit from port to port has no time of its
+# own, and that the wire between two units and the skew between their
+# clock trees belong to the top level.
+set boundary_max [expr {$clk_period / 2}]
+set boundary_min 20
+input_budget  $unit_inputs  $boundary_max $boundary_min
+output_budget $unit_outputs [expr {$clk_period - $boundary_max}] [expr {-$boundary_min}]
+
+# Reset
+# The reset enters the block within the block budget and then crosses the
+# die to every unit through a buffer tree of its own, for which we keep
+# 500 ps. A unit therefore sees it 1,400 ps into the cycle at the latest.
+# The tree only adds delay, so the block's 50 ps also holds for hold.
+set reset_tree 500
+if {[llength $reset_ports] > 0} {
+  if {$design eq "sbd_dpd"} {
+    set reset_max $block_max
+  } else {
+    set reset_max [expr {$block_max + $reset_tree}]
+  }
+  input_budget $reset_ports $reset_max $block_min
+}
+
+# Port drive and load
+# Placement puts a BUFx2 on every port, so each input is driven by the
+# neighbour's output buffer and each output sees the neighbour's input
+# buffer (0.5 fF) and about 20 um of wire (0.17 fF/um).
+if {[llength $data_inputs] > 0} {
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+}
+set_load 4 [all_outputs]
+
+# Before placement the reset has no buffer tree yet, and one cell driving
+# every flop of a unit would swamp its timing. It is therefore driven
+# ideally until layout, where the tree is built and the reset is driven
+# like any other input.
+if {$sbd_stage eq "layout" && [llength $reset_ports] > 0} {
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_ports
 }
