@@ -86,10 +86,10 @@ below target.
 | `make formal` | SymbiYosys proofs (actuator bank selection, CFR search and allocation, sequencer bound and ownership) |
 | `make mutants` | Runs every row of the mutant table on a copy of the RTL |
 | `make synth SYN_TOP=sbd_chain` | ASAP7 synthesis of one module (here one chain) and timing at both corners |
-| `make -j2 synth-full` | Bottom-up ASAP7 synthesis of the whole block: the chain and the engine once each, the top with both as black boxes, the netlists joined (four instances of the one chain netlist) and timed at both corners, with a summary. About 78 minutes here with the two units side by side, and 13 GiB for the timing of the whole block |
+| `make -j2 synth-full` | Bottom-up ASAP7 synthesis of the whole block: the chain and the engine once each, the top with both as black boxes, the netlists joined (four instances of the one chain netlist) and timed at both corners, with a summary that fails on any negative setup or hold slack at either corner. About 78 minutes here with the two units side by side, and 13 GiB for the timing of the whole block |
 | `make pnr` | Layout of the units listed in the Makefile, one after the other, and a summary of their reports |
-| `make pnr-unit UNIT=regs PNR_STEP=synth`, `make pnr-sta UNIT=regs` | Synthesis of one layout unit, and timing of its netlist at both corners before placement |
-| `make gates` | Gate-level reset check from X in Icarus, with the routed register block and sequencer where their layouts have finished |
+| `make pnr-unit UNIT=regs PNR_STEP=synth`, `make pnr-sta UNIT=regs` | Synthesis of one layout unit, then setup and hold of its netlist at both corners before placement, with the worst slack of each kind of path (port to port, port to flop, flop to port, reset) |
+| `make gates` | Gate-level reset check from X in Icarus, with the routed register block and sequencer where their layouts have finished and their synthesized netlists otherwise |
 | `make gates-top GATES_TOP_UNIT=regs` | The case chosen for one layout unit in `dv/gates/gates.mk`, run with the unit's routed netlist in place of its RTL |
 | `make gates-layouts` | The same for every unit found in `PNR_DIR`, with a verdict per unit and a count |
 
@@ -130,74 +130,71 @@ OpenROAD flow and run outside CI.
 | Top-level case with a routed unit netlist in place of its RTL | bit-exact | 43 of the 47 units laid out pass their case, one at a time; `cfr_subtract`, `xcorr` and `cfr_pulse` are laid out at a reduced size and cannot stand in. The outputs of the `align_taps` netlist change only 3 or 4 times in the two cases tried (`adapt_tap_sets`, `capture_align_kept`), below the activity check of the run, so it fails that check and is not judged. Units laid out before the last RTL changes of other units ran against the RTL of that time | `make gates-layouts`, `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
-Every port has 900 ps of the cycle outside the unit for setup and 50 ps for
-hold, the reset included. Because the neighbouring units sit on the same
-clock tree, the port delays count from the clock as it reaches one of the
-unit's own flops rather than from the clock root. A module past about 40,000
-cells is laid out at a reduced size or through its sub-modules (Makefile,
-comment above `PNR_UNIT`). The containers (top, chain, actuator, CFR search
-and cancellation, capture, alignment, correlator, solver, table generator and
-engine) hold only instances and wires, so every cell of the block lies in
-one of the units. The units below pass with the present SDC, ten of them at
-the RTL before their last change (known issues, Layout of the remaining
-units). Slack is in ps, setup at the slow corner and hold at the fast corner.
+A unit port that is also a port of the block keeps the block's budget of
+900 ps outside the block for setup and 50 ps for hold. At every other port
+the two units share one point of the cycle. The driving unit must settle its
+output by half the cycle (1,526 ps) and hold it until 20 ps after the clock,
+and the receiving unit may use the rest. So when every unit passes, a path
+through several units still fits one cycle, but a path that crosses a unit
+from port to port without a flop has no time of its own. The reset reaches a
+unit 1,400 ps into the cycle at the latest: 900 ps outside the block and
+500 ps for its buffer tree. Every input is driven by a BUFx2 and every output
+carries 4 fF. Port delays count from the clock as it reaches one of the
+unit's own flops, because the neighbouring units sit on the same clock tree.
+A module past about 40,000 cells is laid out at a reduced size or through
+its sub-modules (Makefile, comment above `PNR_UNIT`). The containers (top,
+chain, actuator, CFR search and cancellation, capture, alignment,
+correlator, solver, table generator and engine) hold only instances and
+wires, so every cell of the block lies in one of the units.
 
-| Unit | Top | Size | Cells | Area (um2) | Unrouted nets | DRC | Setup WC | Hold BC |
-|---|---|---|---|---|---|---|---|---|
-| `cfr_cancel_ctrl` | `sbd_cfr_cancel_ctrl` | full | 144 | 14 | 0 | 0 | +1,113.0 | +54.6 |
-| `cfr_search_ctrl` | `sbd_cfr_search_ctrl` | full | 274 | 22 | 0 | 0 | +947.6 | +63.0 |
-| `corr_z_term` | `sbd_corr_z_term` | full | 336 | 36 | 0 | 0 | +1,813.5 | +49.4 |
-| `cfr_alloc` | `sbd_cfr_alloc` | full | 452 | 60 | 0 | 0 | +1,900.2 | +45.3 |
-| `sqrt_rom` | `sbd_sqrt_rom` | full | 480 | 42 | 0 | 0 | +737.7 | +145.4 |
-| `chain_input` | `sbd_chain_input` | full | 833 | 131 | 0 | 0 | +1,833.3 | +44.4 |
-| `act_bank` | `sbd_act_bank` | full | 843 | 91 | 0 | 0 | +1,107.7 | +45.5 |
-| `corr_control` | `sbd_corr_control` | full | 962 | 113 | 0 | 0 | +1,048.7 | +50.3 |
-| `solver_route` | `sbd_solver_route` | full | 1,082 | 81 | 0 | 0 | +881.2 | +129.8 |
-| `divider` | `sbd_divider` | full | 1,297 | 153 | 0 | 0 | +1,712.7 | +51.8 |
-| `act_output` | `sbd_act_output` | full | 1,452 | 158 | 0 | 0 | +964.6 | +47.2 |
-| `capture_ctrl` | `sbd_capture_ctrl` | full | 1,512 | 137 | 0 | 0 | +682.9 | +58.8 |
-| `stream` | `sbd_stream` | full | 1,546 | 176 | 0 | 0 | +537.7 | +48.3 |
-| `act_history` | `sbd_act_history` | full | 2,271 | 517 | 0 | 0 | +1,744.4 | +27.2 |
-| `corr_schedule` | `sbd_corr_schedule` | full | 3,366 | 307 | 0 | 0 | +447.5 | +136.6 |
-| `top_glue` | `sbd_top_glue` | full | 3,471 | 269 | 0 | 0 | +808.2 | +58.8 |
-| `solver_ctrl` | `sbd_solver_ctrl` | full | 4,306 | 551 | 0 | 0 | +1,137.0 | +50.0 |
-| `ram_sp` | `sbd_ram_sp` | `DEPTH` 2731 `WIDTH` 96 `ADDR_W` 12 | 4,525 and 33 macros | 11,952 | 0 | 0 | +1,169.8 | +37.8 |
-| `cfr_alpha` | `sbd_cfr_alpha` | full | 5,304 | 614 | 0 | 0 | +458.8 | +37.0 |
-| `cfr_subtract` | `sbd_cfr_subtract` | `GENS` 2 | 5,486 and 2 macros | 1,233 | 0 | 0 | +1,457.7 | +6.7 |
-| `corr_readback` | `sbd_corr_readback` | full | 5,710 | 462 | 0 | 0 | +809.3 | +66.8 |
-| `solver_load` | `sbd_solver_load` | full | 6,168 | 792 | 0 | 0 | +1,702.2 | +29.0 |
-| `sequencer` | `sbd_sequencer` | full | 7,220 | 904 | 0 | 0 | +461.5 | +51.2 |
-| `align_ctrl` | `sbd_align_ctrl` | full | 7,907 | 965 | 0 | 0 | +884.9 | +49.8 |
-| `refine_ctrl` | `sbd_solver_refine_ctrl` | full | 8,914 | 1,084 | 0 | 0 | +1,416.6 | +43.7 |
-| `engine_regs` | `sbd_engine_regs` | full | 9,369 | 949 | 0 | 0 | +248.5 | +49.2 |
-| `tablegen_norm` | `sbd_tablegen_norm` | full | 9,403 | 1,152 | 0 | 0 | +469.6 | +26.7 |
-| `engine_select` | `sbd_engine_select` | full | 10,084 | 1,068 | 0 | 0 | +456.9 | +27.5 |
-| `tablegen_clamp` | `sbd_tablegen_clamp` | full | 10,585 | 1,321 | 0 | 0 | +715.4 | +28.7 |
-| `tablegen_terms` | `sbd_tablegen_terms` | full | 11,689 | 1,416 | 0 | 0 | +1,536.9 | +28.7 |
-| `solver_mac` | `sbd_solver_mac` | full | 12,276 | 1,562 | 0 | 0 | +1,229.8 | +21.8 |
-| `capture_rules` | `sbd_capture_rules` | full | 12,882 | 1,568 | 0 | 0 | +1,067.1 | +29.0 |
-| `pass_scale` | `sbd_solver_pass_scale` | full | 13,828 | 1,882 | 0 | 0 | +1,467.7 | +36.1 |
-| `align_sums` | `sbd_align_fit_sums` | full | 14,697 | 1,834 | 0 | 0 | +475.1 | +28.4 |
-| `corr_rotate` | `sbd_corr_rotate` | full | 14,933 | 1,396 | 0 | 0 | +317.8 | +45.9 |
-| `xcorr` | `sbd_xcorr` | `MACS` 4 | 15,603 | 1,950 | 0 | 0 | +524.4 | +37.0 |
-| `pass_sum` | `sbd_solver_pass_sum` | full | 16,218 | 2,181 | 0 | 0 | +1,030.6 | +21.8 |
-| `corr_tree` | `sbd_corr_tree` | full | 16,440 | 1,988 | 0 | 0 | +1,011.8 | +50.2 |
-| `solver_cache` | `sbd_solver_cache` | full | 16,869 | 2,318 | 0 | 0 | +319.7 | +35.6 |
-| `regs` | `sbd_regs` | full | 16,878 | 2,097 | 0 | 0 | +225.8 | +50.8 |
-| `pass_mul` | `sbd_solver_pass_mul` | full | 16,915 | 2,011 | 0 | 0 | +1,187.5 | +38.4 |
-| `rsqrt` | `sbd_rsqrt` | `IN_W` 34 | 16,939 | 2,090 | 0 | 0 | +1,261.8 | +23.9 |
-| `cordic` | `sbd_cordic` | `USER_W` 5 | 17,108 | 2,144 | 0 | 0 | +917.3 | +20.2 |
-| `align_result` | `sbd_align_fit_result` | full | 17,465 | 2,081 | 0 | 0 | +423.0 | +50.6 |
-| `cfr_pulse` | `sbd_cfr_pulse` | `READERS` 2 `TAPS` 64 | 18,001 | 2,263 | 0 | 0 | +451.3 | +51.6 |
-| `align_taps` | `sbd_align_taps` | full | 22,504 | 2,649 | 0 | 0 | +1,050.7 | +51.7 |
-| `solver_update` | `sbd_solver_update` | full | 36,792 | 4,438 | 0 | 0 | +5.7 | +27.1 |
+Before placement (`make pnr-sta` after `make pnr-unit PNR_STEP=synth`), 30
+of the 60 units meet these budgets at both corners: `act_history`,
+`align_sums`, `align_taps`, `capture_rules`, `cfr_alloc`, `cfr_alpha`,
+`cfr_gen`, `cfr_peak`, `chain_input`, `cordic`, `corr_basis`, `corr_lane`,
+`corr_steady`, `corr_tree`, `corr_z_term`, `divider`, `pass_mul`,
+`pass_scale`, `pass_sum`, `ram_sp`, `reader`, `refine_ctrl`, `rsqrt`,
+`solver_load`, `solver_mac`, `solver_update`, `tablegen_clamp`,
+`tablegen_norm`, `tablegen_terms` and `xcorr`. The other 30 miss as below.
+Slack is in ps, the worst setup at the slow corner and the worst hold at
+either corner, and the worst path is named by its start and end ports.
 
-One more unit passed with the earlier SDC, which timed the ports from the
-clock root, and has not been run again since.
+| Unit | Cells | Setup WC | Hold | Worst path |
+|---|---|---|---|---|
+| `engine_regs` | 7,367 | -1,022.5 | +18.2 | port to port (`setup_addr` to `rdata`) |
+| `pass_core` | 31,116 | -773.5 | +7.8 | port to port (`row_shift` to `z_shift`), port to flop -39.8 |
+| `stream` | 1,254 | -667.8 | +26.4 | port to port (`limit` to `ram_en`) |
+| `solver_vec` | 16,331 | -652.5 | +26.9 | port to port (`block` to `result_exp`) |
+| `solver_cache` | 16,400 | -611.3 | +5.9 | port to port (`recip_shift` to `mac_a_i`) |
+| `regs` | 15,829 | -589.6 | +26.9 | port to port (`commit_pending` to `pulse_wr_en`), port to flop -58.2 |
+| `sequencer` | 6,826 | -582.0 | +19.0 | port to port (`acc_rd_data` to `shadow_drop`) |
+| `coef_store` | 27,098 | -574.4 | +40.2 | port to port (`mem_index` to `mem_rd_data`) |
+| `align_result` | 16,852 | -507.5 | +27.2 | port to port (`recip_i` to `recip_num`) |
+| `corr_schedule` | 3,157 | -496.1 | +34.3 | port to port (`loc_addr` to `loc_word`) |
+| `capture_ctrl` | 899 | -413.4 | +17.9 | port to port (`rd_first` to `y_first`) |
+| `corr_rotate` | 11,777 | -369.7 | +23.7 | port to port (`rot` to `lane_a`) |
+| `cfr_pulse` | 18,196 | -340.3 | +32.3 | port to port (`pulse_addr` to `pulse_rd_data`) |
+| `sqrt_rom` | 422 | -295.5 | +48.7 | port to port (`point` to `r128`) |
+| `solver_route` | 424 | -290.0 | +15.8 | port to port (`rsqrt_mant` to `recip_new`) |
+| `corr_readback` | 3,280 | -280.6 | +17.4 | port to port (`ver_x` to `rd_data`) |
+| `engine_select` | 4,951 | -271.9 | +17.8 | port to port (`chain` to `tx_beat`) |
+| `align_ctrl` | 7,228 | -270.7 | +18.8 | port to port (`stream_busy` to `stream_y_first`) |
+| `align_gain` | 21,703 | -244.3 | +18.5 | port to port, port to flop -193.8, flop to port -33.0 |
+| `corr_operands` | 18,815 | -226.3 | +8.1 | port to port (`count` to `vec_addr`) |
+| `top_glue` | 1,532 | -211.8 | +17.8 | port to port (`engine_tbl_wr_en` to `chain_tbl_wr_data`) |
+| `cfr_search_ctrl` | 119 | -177.1 | +22.2 | port to port (`block_first` to `cordic_data`) |
+| `corr_control` | 756 | -169.0 | +20.8 | port to port (`slot` to `tag_err0`) |
+| `act_bank` | 667 | -119.4 | +17.4 | port to port (`tbl_wr_table` to `table_wr_en`) |
+| `cfr_cancel_ctrl` | 73 | -117.8 | +22.1 | port to port (`alloc_valid` to `gen_start`) |
+| `solver_ctrl` | 4,064 | -83.2 | +26.9 | port to port (`start` to `load_start`) |
+| `act_lane` | 25,306 | -78.4 | -22.8 | flop to port, port to flop -19.2, hold at a table macro input |
+| `act_output` | 905 | -1.9 | +26.9 | reset to port (the reset gating of `m_data`) |
+| `corr_sums` | 18,736 | +353.1 | -10.7 | hold at a macro input (`rd_addr`) |
+| `cfr_subtract` | 4,189 | +888.0 | -22.8 | hold at the delay-line macro input (`s_data`) |
 
-| Unit | Size | Cells | Area (um2) | Unrouted nets | DRC | Setup WC | Hold BC |
-|---|---|---|---|---|---|---|---|
-| `corr_lane` | full | 23,709 | 3,143 | 0 | 0 | +1,284.4 | +28.7 |
+The layouts below are made with these budgets at the present RTL. Slack is
+in ps at both corners.
+
+LAYOUT_TABLE
 
 ## Known issues
 
