@@ -104,7 +104,7 @@ OpenROAD flow and run outside CI.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Transmit datapath against the model | bit-exact | bit-exact, 60 top-level cases | `make test` |
+| Transmit datapath against the model | bit-exact | bit-exact, 68 top-level cases | `make test` |
 | PAPR at 0.01 % CCDF after CFR, every chain of 32 records | 7.5 dB or less | 7.469 to 7.479 dB at thresholds 7.43 dB above the input RMS, every record at least 0.02 dB under the target | `make test` (`cfr_records_*`) |
 | CFR-added EVM on the subcarriers, worse carrier of every chain of 32 records | 2.5 % rms or less | 2.371 to 2.774 % (2.389 to 2.788 % over the whole band), 2.595 % on the record of `cfr_target` | `make test` (`cfr_records_*`, `cfr_target_figures`) |
 | Adjacent-channel power of the CFR output, 32 records | -55 dBc or better (design description, 10 dB inside the -45 dBc at the PA output) | -57.4 to -55.6 dBc | `make test` (`cfr_records_*`) |
@@ -115,9 +115,9 @@ OpenROAD flow and run outside CI.
 | ACLR after four iterations, worst chain and side | -45 dBc or better | -46.05 dBc (all chains -46.05 to -46.90 dBc) | `make test` (`loop_adapt`) |
 | ACLR after eight iterations, worst chain and side | -45 dBc or better, at most one rollback per chain after the fourth | -45.11 dBc (all chains -45.11 to -46.12 dBc), no rollback, no pivot failure | `make test` (`loop_adapt`) |
 | One iteration in the closed loop | 250,000 cycles or less | 233,502 cycles at most | `make test` (`loop_adapt`) |
-| RTL line and branch coverage | 90 % | 99.4 % lines, 99.1 % branches, 50 of 50 cover points | `make test COVERAGE=1` |
+| RTL line and branch coverage | 90 % | 99.4 % lines, 99.1 % branches, 51 of 51 cover points | `make test COVERAGE=1` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
-| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 78 min on 2 cores (lint 0:19, elab 0:16, formal 1:00, mutants 9:29, test 67:09, 130.5 CPU minutes in the test step), 31 min on 6 cores (mutants 4:21, test 25:26), 28 min on 8 cores (lint 0:15, elab 0:14, formal 0:56, mutants 3:54, test 22:23), pinned with `taskset`, every case once, 186 passed and 1 known failure in each | `.ci/run` |
+| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 34 min on 8 cores with a layout and a synthesis running beside it (lint 0:16, elab 0:17, formal 1:09, mutants 3:56, test 27:52, 119.2 CPU minutes in the test step), every case once, 200 passed and 1 known failure. Not run on 2 cores with the present tree; the earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
 | Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make -j formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
 | Whole block, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +139.6 ps (an APB input into a correlator lane file), 3,943,493 cells, 539,620 um2 with 184 macros | `make synth-full` |
@@ -126,7 +126,7 @@ OpenROAD flow and run outside CI.
 | Adaptation engine, same run | no negative setup slack | +150.7 ps setup, +4.5 ps hold at the fast corner, 1,224,529 cells, 177,042 um2 with 72 macros | `make synth-full` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells | `make synth SYN_TOP=sbd_solver` |
 | Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 47 of the 60 units pass with the present SDC (table below), 37 of them at the present RTL and 10 at the RTL before their last change; the other 13 are not yet laid out | `make pnr` |
-| Gate-level reset from X | every control output known | pass: the routed register block and sequencer, and the synthesized top level and actuator, at the RTL of the sequencer layout (before the unsteady counter); not run again since | `make gates` |
+| Gate-level reset from X | every control output known | pass at the present RTL with synthesized netlists of the top level, register block, actuator and sequencer (no routed register block or sequencer exists under the present budgets) | `make gates` |
 | Top-level case with a routed unit netlist in place of its RTL | bit-exact | 43 of the 47 units laid out pass their case, one at a time; `cfr_subtract`, `xcorr` and `cfr_pulse` are laid out at a reduced size and cannot stand in. The outputs of the `align_taps` netlist change only 3 or 4 times in the two cases tried (`adapt_tap_sets`, `capture_align_kept`), below the activity check of the run, so it fails that check and is not judged. Units laid out before the last RTL changes of other units ran against the RTL of that time | `make gates-layouts`, `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
