@@ -225,9 +225,11 @@ module sbd_regs (
   end
 
   // Access phase checks
+  // The access phase always follows the setup phase we took, so psel and
+  // penable are left out here to keep the APB pins off the engine's write path.
   wire [CH-1:0] chain_rule_err;
   wire [CH-1:0] pulse_locked;
-  wire access = rst_n & access_reg & s_apb_psel & s_apb_penable;
+  wire access = rst_n & access_reg;
   wire tbl_err;
   wire pulse_err;
 
