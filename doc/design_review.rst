@@ -286,3 +286,17 @@ Test names are the case names of ``make test``.
        (interface specification, Reset and Commit), and every checker takes
        the last reset cycle at its reset values.
      - ``reset_after_late_commit``, ``dir_late_commit_reset``.
+   * - Port budgets of 900 ps on every unit port let a path that leaves one
+       unit through logic and enters the next through logic take 2,152 ps in
+       each, 4,304 ps in all, while both layouts pass. The block's worst path
+       before placement crossed four units.
+     - Timing missed
+     - Every boundary between two units shares one point of the cycle, half
+       the cycle for setup and 20 ps after the clock for hold. Block ports
+       keep the block's budget, the reset has 500 ps for its tree, and every
+       port has a driving cell and a load. Every timing summary judges setup
+       and hold at both corners. A path that crosses a unit from port to port
+       has no time under these budgets, so 26 units miss them before
+       placement (README, known issues).
+     - ``make pnr-sta`` for every unit, ``make synth-full`` (the whole block
+       with its own port budgets), ``make pnr``.

@@ -120,14 +120,14 @@ OpenROAD flow and run outside CI.
 | CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 34 min on 8 cores with a layout and a synthesis running beside it (lint 0:16, elab 0:17, formal 1:09, mutants 3:56, test 27:52, 119.2 CPU minutes in the test step), every case once, 200 passed and 1 known failure. Not run on 2 cores with the present tree; the earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
 | Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make -j formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
-| Whole block, ASAP7, slow corner, 327.68 MHz, before placement | no negative setup slack | worst setup slack +139.6 ps (an APB input into a correlator lane file), 3,943,493 cells, 539,620 um2 with 184 macros | `make synth-full` |
-| Same, hold at the fast corner | no negative hold slack | -1.5 ps at the write-data inputs of the CFR delay-line macros, before hold repair (the `cfr_subtract` layout, which holds that macro, closes hold at +6.7 ps) | `make synth-full` |
-| One chain, same run | no negative setup slack | +865.5 ps setup, -1.5 ps hold (the same macro inputs), 675,353 cells, 90,098 um2 with 28 macros | `make synth-full` |
-| Adaptation engine, same run | no negative setup slack | +150.7 ps setup, +4.5 ps hold at the fast corner, 1,224,529 cells, 177,042 um2 with 72 macros | `make synth-full` |
-| Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells | `make synth SYN_TOP=sbd_solver` |
-| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative slack | 47 of the 60 units pass with the present SDC (table below), 37 of them at the present RTL and 10 at the RTL before their last change; the other 13 are not yet laid out | `make pnr` |
+| Whole block, ASAP7, 327.68 MHz, before placement, setup | no negative setup slack at either corner | +41.8 ps at the slow corner (from `rst_n` through the register block and the engine registers into a correlator lane file), +1,153.2 ps at the fast corner, 3,947,195 cells, 539,876 um2 with 184 macros | `make synth-full` |
+| Same, hold | no negative hold slack at either corner | +32.6 ps at the slow corner, -1.5 ps at the fast corner at the write-data inputs of the CFR delay-line macros, before hold repair | `make synth-full` |
+| One chain alone, same run, with the unit budgets at its ports | no negative slack | setup -413.1 ps at the slow corner and -195.9 ps at the fast corner on paths that cross the chain from port to port (`pulse_addr` to `pulse_rd_data`), which the half-cycle point leaves no time, hold +5.9 and -1.5 ps (the same macro inputs), 675,353 cells, 90,098 um2 with 28 macros | `make synth-full` |
+| Adaptation engine alone, same run, with the unit budgets at its ports | no negative slack | setup -1,058.7 ps at the slow corner and -510.6 ps at the fast corner (from the engine register address `access_addr` through the engine to its `shadow_drop` output, port to port), hold +5.9 and +4.5 ps, 1,228,215 cells, 177,290 um2 with 72 macros | `make synth-full` |
+| Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells, with the earlier budgets of 900 ps on every port; not run again | `make synth SYN_TOP=sbd_solver` |
+| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative setup or hold slack at either corner | LAYOUT_COUNT | `make pnr` |
 | Gate-level reset from X | every control output known | pass at the present RTL with synthesized netlists of the top level, register block, actuator and sequencer (no routed register block or sequencer exists under the present budgets) | `make gates` |
-| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 43 of the 47 units laid out pass their case, one at a time; `cfr_subtract`, `xcorr` and `cfr_pulse` are laid out at a reduced size and cannot stand in. The outputs of the `align_taps` netlist change only 3 or 4 times in the two cases tried (`adapt_tap_sets`, `capture_align_kept`), below the activity check of the run, so it fails that check and is not judged. Units laid out before the last RTL changes of other units ran against the RTL of that time | `make gates-layouts`, `make gates-top` |
+| Top-level case with a routed unit netlist in place of its RTL | bit-exact | GATES_COUNT | `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
 A unit port that is also a port of the block keeps the block's budget of
@@ -208,11 +208,11 @@ LAYOUT_TABLE
 | Refinement step of 1,886 cycles | The plan allows about 1,400. On the closed-loop bench 12 steps take 22,301 cycles, which the adaptation description budgets at 22,400 (section Iteration). The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
 | Farrow taps against the model | The taps go through intermediate roundings, and for 205 of the 65,536 values of `mu` one or two taps are one LSB off the nearest Q2.16 value, which the adaptation model holds (adaptation description, Farrow interpolator). The closed-loop checks `*/farrow` and `first/farrow` compare the read taps with the model exactly, so a capture whose fraction lands on one of those values fails them although the block is right. `unit_capture` allows one LSB. |
 | Read-busy flops without reset | The two flops of `sbd_engine_regs` that delay `busy` for the refusal of a `MEM_DATA` read have no reset, because the first cycle of a reset must still show an engine that was busy before it. They are known from the third reset cycle on, so after a power-on reset of fewer than three cycles a `MEM_DATA` read set up in the first cycle after it can answer an unknown `pslverr`. Every bench resets for at least three cycles. |
-| Layout of the remaining units | A layout of 10,000 to 20,000 cells takes 40 to 60 minutes here beside the test runs, and only one runs at a time, so 13 of the 60 units have not been laid out with the present SDC: `corr_operands`, `solver_vec`, `corr_basis`, `corr_lane`, `align_gain`, `pass_core`, `act_lane`, `cfr_gen`, `coef_store`, `cfr_peak`, `corr_sums`, `reader` and `corr_steady`. Each of the first twelve was synthesized and timed before placement (`make pnr-sta`) with at least +480 ps of setup slack at the slow corner (`solver_vec` +619 ps and `corr_operands` +1,042 ps after their readback registers). Units whose RTL changed after their layout, and whose figures in the table are therefore from the earlier RTL: `engine_regs` and `sequencer` (the unsteady counter and reason), `solver_cache` (the operand index output removed), and `align_ctrl`, `capture_rules`, `corr_control`, `corr_readback`, `solver_load`, `pass_scale` and `solver_update` (the longer verify, the steadiness check and the registered readback). One unit passed with the earlier SDC (table above). Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). `solver_update` passes with +5.7 ps of setup slack at the slow corner, the smallest margin of the layouts. |
-| Hold before placement | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout, whose hold repair closes the same path in the `cfr_subtract` unit at +6.7 ps. The whole block has not been laid out. |
+| Layout under the composed budgets | The unit budgets now compose at every boundary, so the layouts made with the earlier budgets of 900 ps on every port no longer show that the block meets its clock, and they are not listed. Before placement 30 of the 60 units miss the composed budgets (table in Layout), 26 of them on paths that cross the unit from port to port, which the shared half-cycle point leaves no time. Those units need budget points derived from the timing of the whole block, or registers at their boundaries, before they can pass layout. A derivation that scales every path across its units, tried on the chain alone, brought three of its failing units to passing but took one delay per bus and so made `cordic` fail by 344.7 ps, and it is not in the flow. Of the 30 units that meet the budgets, LAYOUT_DONE are laid out with them (table in Layout) and the others are not laid out yet. A layout of 10,000 to 20,000 cells takes 10 to 60 minutes here and only one runs at a time. Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). |
+| Hold at macro inputs | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout. With the 20 ps hold point at unit ports, `corr_sums`, `cfr_subtract` and `act_lane` miss hold by 11 to 23 ps at macro inputs before placement, and the `cfr_subtract` layout (`GENS` 2) still ends at -1.6 ps at the fast corner after hold repair. The whole block has not been laid out. |
 | Formal depth | The sequencer bound of 296 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries, the unsteady retry included), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. The `sbd_rsqrt` of the table generator (`IN_W` 44) has no layout unit, so its RTL always stays in place. |
-| Outputs gated by the reset input | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`. The layout SDC times this path; synthesis before placement leaves the reset untimed. |
+| Reset in the timing | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`, and the synchronous reset also reaches the write logic of the register block. Before placement the reset is timed with an ideal driver, because its tree is only built in layout. The worst path of the whole block (+41.8 ps) starts at `rst_n` with the block's 900 ps input delay and no tree delay, and a unit sees the reset 1,400 ps into the cycle, which `act_output` misses by 1.9 ps before placement on its gated output. |
 | Feedback transient during a verify | The verify checks that the feedback is steady over its 16 segments of 256 samples, so a gain step or dropout inside a verify capture before the commit is discarded and retried, and one after the commit rolls back at once (`loop_steady_*`, `loop_review_*`, `loop_guard_feedback_step`). Unsteady tries count in `DISCARD_UNSTEADY` alone. At the reset `STEADY_RHO` a -1 dB step that leaves fewer than about 105 samples of the window at the other gain is not caught, and a -1 dB step 96 samples into the first or last segment reads as steady (`loop_review_step_1db_*`). Strongly compressed tables also read as unsteady, so a chain started from poor tables can be skipped before the commit unless software raises or clears `STEADY_RHO` (adaptation description, Steadiness). |
 | Capture held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the capture of its chain back until the point passes (about 6.5 s), and in continuous mode the other chains wait meanwhile. A stop ends this wait, the hold-off between tries and the wait of generate for such a commit at once (`loop_guard_commit_wait`, `loop_edge_stop_holdoff`, `loop_guard_commit_stop`). |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 1,454 beats. |
