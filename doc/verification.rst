@@ -1899,3 +1899,14 @@ elsewhere in the register block was not caught by ``dir_registers``,
 because the case reads out only part of the block. The register block
 therefore also runs ``dir_register_walk`` and ``dir_apb_in_reset``, which read
 out every register, and both pass on the routed netlist.
+
+Static timing
+-------------
+
+Every layout unit is timed before placement with ``make pnr-sta`` and after
+layout by the final checks of ``make pnr``. Both judge setup and hold at the
+slow and fast corners, and a unit passes only with no negative slack in any
+of the four. Unit ports carry budgets that add up to one cycle across every
+boundary, so units that pass are evidence for the assembled block. The whole
+block is timed as one netlist before placement by ``make synth-full`` with
+the block's own port budgets, which covers every path between units.
