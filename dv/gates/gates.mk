@@ -102,7 +102,7 @@ gates-check:
 # depend on the unit's results.
 GATES_CASE.cordic        = dir_isolated_peak
 GATES_CASE.cfr_gen       = dir_isolated_peak
-GATES_CASE.regs          = dir_registers dir_register_walk dir_apb_in_reset
+GATES_CASE.regs          = dir_registers dir_register_walk dir_apb_in_reset dir_apb_held_reset
 GATES_CASE.sequencer     = loop_control:control_reset_capture
 GATES_CASE.engine_regs   = loop_control:control_reset_capture
 GATES_CASE.coef_store    = loop_control:control_verify_discard
