@@ -215,8 +215,8 @@ every build step by far:
      - 2.7
 
 Each of these rows runs every case once. The four ``cfr_records`` suites,
-added after that run, take another 4.1 CPU minutes in an eight-core CI run
-of the present tree, whose test step took 119.2 CPU minutes in all. The
+added after that run, take another 3.7 CPU minutes in an eight-core CI run
+of the present tree, whose test step took 103.5 CPU minutes in all. The
 longest single run is
 ``loop_adapt`` (about 11 CPU minutes), so more cores shorten the step until
 about 12 of them.

@@ -117,7 +117,7 @@ OpenROAD flow and run outside CI.
 | One iteration in the closed loop | 250,000 cycles or less | 233,502 cycles at most | `make test` (`loop_adapt`) |
 | RTL line and branch coverage | 90 % | 99.4 % lines, 99.1 % branches, 51 of 51 cover points | `make test COVERAGE=1` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
-| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 34 min on 8 cores with a layout and a synthesis running beside it (lint 0:16, elab 0:17, formal 1:09, mutants 3:56, test 27:52, 119.2 CPU minutes in the test step), every case once, 200 passed and 1 known failure. Not run on 2 cores with the present tree; the earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
+| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 26 min on 8 cores with a layout running beside it (lint 0:11, elab 0:11, formal 0:46, mutants 2:48, test 21:56, 103.5 CPU minutes in the test step), every case once, 200 passed and 1 known failure. Not run on 2 cores with the present tree; the earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
 | Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make -j formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
 | Whole block, ASAP7, 327.68 MHz, before placement, setup | no negative setup slack at either corner | +41.8 ps at the slow corner (from `rst_n` through the register block and the engine registers into a correlator lane file), +1,153.2 ps at the fast corner, 3,947,195 cells, 539,876 um2 with 184 macros | `make synth-full` |
@@ -125,9 +125,9 @@ OpenROAD flow and run outside CI.
 | One chain alone, same run, with the unit budgets at its ports | no negative slack | setup -413.1 ps at the slow corner and -195.9 ps at the fast corner on paths that cross the chain from port to port (`pulse_addr` to `pulse_rd_data`), which the half-cycle point leaves no time, hold +5.9 and -1.5 ps (the same macro inputs), 675,353 cells, 90,098 um2 with 28 macros | `make synth-full` |
 | Adaptation engine alone, same run, with the unit budgets at its ports | no negative slack | setup -1,058.7 ps at the slow corner and -510.6 ps at the fast corner (from the engine register address `access_addr` through the engine to its `shadow_drop` output, port to port), hold +5.9 and +4.5 ps, 1,228,215 cells, 177,290 um2 with 72 macros | `make synth-full` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells, with the earlier budgets of 900 ps on every port; not run again | `make synth SYN_TOP=sbd_solver` |
-| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative setup or hold slack at either corner | LAYOUT_COUNT | `make pnr` |
+| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative setup or hold slack at either corner | 24 units laid out with the composed budgets at the present RTL, 22 pass (table in Layout); `cfr_subtract` ends at -1.6 ps of hold at the fast corner and `pass_sum` at -0.3 ps at the slow corner after hold repair; 30 units miss the budgets before placement and the other 6 that meet them are not laid out yet | `make pnr` |
 | Gate-level reset from X | every control output known | pass at the present RTL with synthesized netlists of the top level, register block, actuator and sequencer (no routed register block or sequencer exists under the present budgets) | `make gates` |
-| Top-level case with a routed unit netlist in place of its RTL | bit-exact | GATES_COUNT | `make gates-top` |
+| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 13 of the units laid out with the present budgets at full size pass their case one at a time with their routed netlist (`act_history`, `cfr_alloc`, `cfr_alpha`, `chain_input`, `corr_steady`, `corr_z_term`, `divider`, `ram_sp`, `refine_ctrl`, `solver_load`, `tablegen_clamp`, `tablegen_norm`, `tablegen_terms`); the others were not run. The synthesized register block at the present RTL passes `dir_registers`, `dir_register_walk`, `dir_apb_in_reset` and `dir_apb_held_reset` (`make gates-top-synth GATES_TOP_UNIT=regs`) | `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
 A unit port that is also a port of the block keeps the block's budget of
@@ -194,7 +194,32 @@ either corner, and the worst path is named by its start and end ports.
 The layouts below are made with these budgets at the present RTL. Slack is
 in ps at both corners.
 
-LAYOUT_TABLE
+| Unit | Top | Size | Cells | Macros | Area (um2) | Unrouted nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `corr_z_term` | `sbd_corr_z_term` | full | 335 | 0 | 35 | 0 | 0 | +1,181.4 | +32.4 | +1,369.0 | +27.6 | pass |
+| `cfr_alloc` | `sbd_cfr_alloc` | full | 452 | 0 | 60 | 0 | 0 | +1,338.1 | +14.0 | +1,442.9 | +17.5 | pass |
+| `chain_input` | `sbd_chain_input` | full | 833 | 0 | 131 | 0 | 0 | +1,184.6 | +64.7 | +1,380.8 | +42.8 | pass |
+| `divider` | `sbd_divider` | full | 1,297 | 0 | 152 | 0 | 0 | +1,080.7 | +40.8 | +1,320.6 | +30.1 | pass |
+| `act_history` | `sbd_act_history` | full | 2,268 | 0 | 515 | 0 | 0 | +1,348.2 | +4.2 | +1,449.3 | +12.7 | pass |
+| `ram_sp` | `sbd_ram_sp` | `DEPTH` 2731 `WIDTH` 96 `ADDR_W` 12 | 4,550 | 33 | 11,950 | 0 | 0 | +557.1 | +56.3 | +1,028.9 | +19.4 | pass |
+| `cfr_subtract` | `sbd_cfr_subtract` | `GENS` 2 | 5,657 | 2 | 1,245 | 0 | 0 | +830.1 | +37.6 | +1,203.4 | -1.6 | FAIL |
+| `cfr_alpha` | `sbd_cfr_alpha` | full | 5,365 | 0 | 621 | 0 | 0 | +43.9 | +18.9 | +815.2 | +23.7 | pass |
+| `corr_steady` | `sbd_corr_steady` | full | 5,784 | 0 | 760 | 0 | 0 | +403.1 | +66.0 | +1,020.9 | +39.5 | pass |
+| `solver_load` | `sbd_solver_load` | full | 6,432 | 0 | 823 | 0 | 0 | +1,168.7 | +4.2 | +1,365.6 | +6.7 | pass |
+| `tablegen_norm` | `sbd_tablegen_norm` | full | 9,480 | 0 | 1,159 | 0 | 0 | +48.3 | +16.1 | +845.9 | +19.1 | pass |
+| `refine_ctrl` | `sbd_solver_refine_ctrl` | full | 8,912 | 0 | 1,083 | 0 | 0 | +788.6 | +22.8 | +1,194.4 | +18.6 | pass |
+| `tablegen_clamp` | `sbd_tablegen_clamp` | full | 10,594 | 0 | 1,323 | 0 | 0 | +135.9 | +5.6 | +881.1 | +9.9 | pass |
+| `tablegen_terms` | `sbd_tablegen_terms` | full | 11,685 | 0 | 1,413 | 0 | 0 | +1,117.9 | +45.4 | +1,346.2 | +28.5 | pass |
+| `solver_mac` | `sbd_solver_mac` | full | 12,273 | 0 | 1,560 | 0 | 0 | +1,235.2 | +8.9 | +1,417.1 | +9.5 | pass |
+| `capture_rules` | `sbd_capture_rules` | full | 12,849 | 0 | 1,569 | 0 | 0 | +406.3 | +13.0 | +1,013.5 | +14.6 | pass |
+| `xcorr` | `sbd_xcorr` | `MACS` 4 | 15,650 | 0 | 1,953 | 0 | 0 | +65.8 | +27.2 | +852.1 | +21.0 | pass |
+| `corr_tree` | `sbd_corr_tree` | full | 16,435 | 0 | 1,987 | 0 | 0 | +403.9 | +61.2 | +964.7 | +35.7 | pass |
+| `pass_sum` | `sbd_solver_pass_sum` | full | 16,216 | 0 | 2,178 | 0 | 0 | +445.0 | -0.3 | +1,014.2 | +7.2 | FAIL |
+| `cfr_peak` | `sbd_cfr_peak` | full | 16,312 | 0 | 2,134 | 0 | 0 | +55.1 | +39.6 | +842.0 | +25.6 | pass |
+| `rsqrt` | `sbd_rsqrt` | `IN_W` 34 | 16,938 | 0 | 2,090 | 0 | 0 | +1,131.0 | +10.9 | +1,342.5 | +12.1 | pass |
+| `pass_mul` | `sbd_solver_pass_mul` | full | 16,917 | 0 | 2,011 | 0 | 0 | +896.7 | +24.4 | +1,249.6 | +14.2 | pass |
+| `cordic` | `sbd_cordic` | `USER_W` 5 | 17,114 | 0 | 2,144 | 0 | 0 | +278.4 | +4.8 | +952.4 | +10.3 | pass |
+| `align_sums` | `sbd_align_fit_sums` | full | 14,981 | 0 | 1,864 | 0 | 0 | +30.1 | +28.9 | +805.1 | +20.9 | pass |
 
 ## Known issues
 
@@ -208,8 +233,8 @@ LAYOUT_TABLE
 | Refinement step of 1,886 cycles | The plan allows about 1,400. On the closed-loop bench 12 steps take 22,301 cycles, which the adaptation description budgets at 22,400 (section Iteration). The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
 | Farrow taps against the model | The taps go through intermediate roundings, and for 205 of the 65,536 values of `mu` one or two taps are one LSB off the nearest Q2.16 value, which the adaptation model holds (adaptation description, Farrow interpolator). The closed-loop checks `*/farrow` and `first/farrow` compare the read taps with the model exactly, so a capture whose fraction lands on one of those values fails them although the block is right. `unit_capture` allows one LSB. |
 | Read-busy flops without reset | The two flops of `sbd_engine_regs` that delay `busy` for the refusal of a `MEM_DATA` read have no reset, because the first cycle of a reset must still show an engine that was busy before it. They are known from the third reset cycle on, so after a power-on reset of fewer than three cycles a `MEM_DATA` read set up in the first cycle after it can answer an unknown `pslverr`. Every bench resets for at least three cycles. |
-| Layout under the composed budgets | The unit budgets now compose at every boundary, so the layouts made with the earlier budgets of 900 ps on every port no longer show that the block meets its clock, and they are not listed. Before placement 30 of the 60 units miss the composed budgets (table in Layout), 26 of them on paths that cross the unit from port to port, which the shared half-cycle point leaves no time. Those units need budget points derived from the timing of the whole block, or registers at their boundaries, before they can pass layout. A derivation that scales every path across its units, tried on the chain alone, brought three of its failing units to passing but took one delay per bus and so made `cordic` fail by 344.7 ps, and it is not in the flow. Of the 30 units that meet the budgets, LAYOUT_DONE are laid out with them (table in Layout) and the others are not laid out yet. A layout of 10,000 to 20,000 cells takes 10 to 60 minutes here and only one runs at a time. Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). |
-| Hold at macro inputs | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout. With the 20 ps hold point at unit ports, `corr_sums`, `cfr_subtract` and `act_lane` miss hold by 11 to 23 ps at macro inputs before placement, and the `cfr_subtract` layout (`GENS` 2) still ends at -1.6 ps at the fast corner after hold repair. The whole block has not been laid out. |
+| Layout under the composed budgets | The unit budgets now compose at every boundary, so the layouts made with the earlier budgets of 900 ps on every port no longer show that the block meets its clock, and they are not listed. Before placement 30 of the 60 units miss the composed budgets (table in Layout), 26 of them on paths that cross the unit from port to port, which the shared half-cycle point leaves no time. Those units need budget points derived from the timing of the whole block, or registers at their boundaries, before they can pass layout. A derivation that scales every path across its units, tried on the chain alone, brought three of its failing units to passing but took one delay per bus and so made `cordic` fail by 344.7 ps, and it is not in the flow. Of the 30 units that meet the budgets, 24 are laid out with them (table in Layout) and the others are not laid out yet. A layout of 10,000 to 20,000 cells takes 10 to 60 minutes here and only one runs at a time. Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). |
+| Hold at macro inputs | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout. With the 20 ps hold point at unit ports, `corr_sums`, `cfr_subtract` and `act_lane` miss hold by 11 to 23 ps at macro inputs before placement, and after hold repair the `cfr_subtract` layout (`GENS` 2) still ends at -1.6 ps at the fast corner and `pass_sum` at -0.3 ps at the slow corner. The whole block has not been laid out. |
 | Formal depth | The sequencer bound of 296 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries, the unsteady retry included), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. The `sbd_rsqrt` of the table generator (`IN_W` 44) has no layout unit, so its RTL always stays in place. |
 | Reset in the timing | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`, and the synchronous reset also reaches the write logic of the register block. Before placement the reset is timed with an ideal driver, because its tree is only built in layout. The worst path of the whole block (+41.8 ps) starts at `rst_n` with the block's 900 ps input delay and no tree delay, and a unit sees the reset 1,400 ps into the cycle, which `act_output` misses by 1.9 ps before placement on its gated output. |
