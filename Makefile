@@ -53,12 +53,14 @@ synth:
 # timed together. Every step is a file, so a unit is synthesized again only
 # when the RTL, the SDC or the flow settings are newer than its netlist.
 SYN_UNITS      = sbd_chain sbd_engine
-SYN_INPUTS     = $(RTL_SOURCES) $(wildcard rtl/*.vh) syn/config.mk syn/constraint.sdc
+SYN_INPUTS     = $(RTL_SOURCES) $(wildcard rtl/*.vh) syn/config.mk syn/constraint.sdc syn/hierarchy.tcl
 SYN_NETLIST    = $(BUILD)/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 SYN_UNIT_OF    = $(notdir $(patsubst %/base/,%,$(dir $(1))))
 SYN_SHELL_DIR  = $(BUILD)/syn/sbd_dpd_shell
 SYN_SHELL      = results/asap7/sbd_dpd/base/1_2_yosys.v
 SYN_FULL_DIR   = $(BUILD)/syn/sbd_dpd_full
+SYN_KEEP       = SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/hierarchy.tcl \
+                 SBD_KEEP_UNITS="$(foreach unit,$(PNR_ALL),$(word 1,$(PNR_UNIT.$(unit))))"
 
 synth-full: $(SYN_UNITS:%=$(BUILD)/syn/%/sta.txt) $(SYN_FULL_DIR)/sta.txt
 	python3 syn/synth_summary.py --syn-dir $(BUILD)/syn --full-dir $(SYN_FULL_DIR) --top sbd_dpd \
@@ -74,7 +76,7 @@ $(foreach unit,$(SYN_UNITS),$(call SYN_NETLIST,$(unit))): $(SYN_INPUTS)
 	mkdir -p $(BUILD)/syn/$(call SYN_UNIT_OF,$@)
 	rm -f $(dir $@)1_1_yosys_canonicalize.rtlil
 	$(MAKE) -j1 -C $(BUILD)/syn/$(call SYN_UNIT_OF,$@) $(ORFS_ARGS) SBD_TOP=$(call SYN_UNIT_OF,$@) SBD_STAGE=synth \
-	  results/asap7/$(call SYN_UNIT_OF,$@)/base/1_2_yosys.v
+	  $(SYN_KEEP) results/asap7/$(call SYN_UNIT_OF,$@)/base/1_2_yosys.v
 
 $(BUILD)/syn/sbd_chain/sta.txt: $(call SYN_NETLIST,sbd_chain)
 $(BUILD)/syn/sbd_engine/sta.txt: $(call SYN_NETLIST,sbd_engine)
@@ -84,11 +86,11 @@ $(SYN_UNITS:%=$(BUILD)/syn/%/sta.txt): $(BUILD)/syn/%/sta.txt: syn/sta.tcl syn/c
 	grep -q "^worst slack max" $@.part
 	mv $@.part $@
 
-$(SYN_SHELL_DIR)/$(SYN_SHELL): $(SYN_INPUTS) syn/blackbox_cost.tcl
+$(SYN_SHELL_DIR)/$(SYN_SHELL): $(SYN_INPUTS)
 	mkdir -p $(SYN_SHELL_DIR)
 	rm -f $(dir $@)1_1_yosys_canonicalize.rtlil
 	$(MAKE) -j1 -C $(SYN_SHELL_DIR) $(ORFS_ARGS) SBD_TOP=sbd_dpd SBD_STAGE=synth \
-	  SYNTH_BLACKBOXES="$(SYN_UNITS)" SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cost.tcl $(SYN_SHELL)
+	  SYNTH_BLACKBOXES="$(SYN_UNITS)" $(SYN_KEEP) $(SYN_SHELL)
 
 $(SYN_FULL_DIR)/sbd_dpd.v: $(SYN_SHELL_DIR)/$(SYN_SHELL) $(foreach unit,$(SYN_UNITS),$(call SYN_NETLIST,$(unit))) syn/join_netlists.py
 	mkdir -p $(SYN_FULL_DIR)
