@@ -1909,4 +1909,5 @@ slow and fast corners, and a unit passes only with no negative slack in any
 of the four. Unit ports carry budgets that add up to one cycle across every
 boundary, so units that pass are evidence for the assembled block. The whole
 block is timed as one netlist before placement by ``make synth-full`` with
-the block's own port budgets, which covers every path between units.
+the block's own port budgets and every layout unit kept as a module of its
+own, which covers every path between units as the layouts will join them.

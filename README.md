@@ -86,7 +86,7 @@ below target.
 | `make formal` | SymbiYosys proofs (actuator bank selection, CFR search and allocation, sequencer bound and ownership) |
 | `make mutants` | Runs every row of the mutant table on a copy of the RTL |
 | `make synth SYN_TOP=sbd_chain` | ASAP7 synthesis of one module (here one chain) and timing at both corners |
-| `make -j2 synth-full` | Bottom-up ASAP7 synthesis of the whole block: the chain and the engine once each, the top with both as black boxes, the netlists joined (four instances of the one chain netlist) and timed at both corners, with a summary that fails on any negative setup or hold slack at either corner. About 78 minutes here with the two units side by side, and 13 GiB for the timing of the whole block |
+| `make -j2 synth-full` | Bottom-up ASAP7 synthesis of the whole block: the chain and the engine once each, the top with both as black boxes, every layout unit kept as a module of its own so that no logic moves across a unit boundary, the netlists joined (four instances of the one chain netlist) and timed at both corners, with a summary that fails on any negative setup or hold slack at either corner. About 100 minutes here with the two units side by side and a layout running, and 13 GiB for the timing of the whole block |
 | `make pnr` | Layout of the units listed in the Makefile, one after the other, and a summary of their reports |
 | `make pnr-unit UNIT=regs PNR_STEP=synth`, `make pnr-sta UNIT=regs` | Synthesis of one layout unit, then setup and hold of its netlist at both corners before placement, with the worst slack of each kind of path (port to port, port to flop, flop to port, reset) |
 | `make gates` | Gate-level reset check from X in Icarus, with the routed register block and sequencer where their layouts have finished and their synthesized netlists otherwise |
@@ -120,10 +120,10 @@ OpenROAD flow and run outside CI.
 | CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 26 min on 8 cores with a layout running beside it (lint 0:11, elab 0:11, formal 0:46, mutants 2:48, test 21:56, 103.5 CPU minutes in the test step), every case once, 200 passed and 1 known failure. Not run on 2 cores with the present tree; the earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
 | Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make -j formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
-| Whole block, ASAP7, 327.68 MHz, before placement, setup | no negative setup slack at either corner | +41.8 ps at the slow corner (from `rst_n` through the register block and the engine registers into a correlator lane file), +1,153.2 ps at the fast corner, 3,947,195 cells, 539,876 um2 with 184 macros | `make synth-full` |
+| Whole block, ASAP7, 327.68 MHz, before placement, setup | no negative setup slack at either corner | +0.5 ps at the slow corner (from `rst_n` through the register block, the engine select, schedule and readback into a correlator lane file), +1,127.2 ps at the fast corner, 3,921,514 cells, 537,356 um2 with 184 macros, with every layout unit kept as a module | `make synth-full` |
 | Same, hold | no negative hold slack at either corner | +32.6 ps at the slow corner, -1.5 ps at the fast corner at the write-data inputs of the CFR delay-line macros, before hold repair | `make synth-full` |
-| One chain alone, same run, with the unit budgets at its ports | no negative slack | setup -413.1 ps at the slow corner and -195.9 ps at the fast corner on paths that cross the chain from port to port (`pulse_addr` to `pulse_rd_data`), which the half-cycle point leaves no time, hold +5.9 and -1.5 ps (the same macro inputs), 675,353 cells, 90,098 um2 with 28 macros | `make synth-full` |
-| Adaptation engine alone, same run, with the unit budgets at its ports | no negative slack | setup -1,058.7 ps at the slow corner and -510.6 ps at the fast corner (from the engine register address `access_addr` through the engine to its `shadow_drop` output, port to port), hold +5.9 and +4.5 ps, 1,228,215 cells, 177,290 um2 with 72 macros | `make synth-full` |
+| One chain alone, same run, with the unit budgets at its ports | no negative slack | setup -413.1 ps at the slow corner and -195.9 ps at the fast corner on paths that cross the chain from port to port (`pulse_addr` to `pulse_rd_data`), which the half-cycle point leaves no time, hold +5.9 and -1.5 ps (the same macro inputs), 675,910 cells, 90,171 um2 with 28 macros | `make synth-full` |
+| Adaptation engine alone, same run, with the unit budgets at its ports | no negative slack | setup -1,145.9 ps at the slow corner and -551.3 ps at the fast corner (from the engine register address `access_addr` through the sequencer to its `shadow_drop` output, port to port), hold +5.9 and +4.5 ps, 1,201,537 cells, 174,595 um2 with 72 macros | `make synth-full` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells, with the earlier budgets of 900 ps on every port; not run again | `make synth SYN_TOP=sbd_solver` |
 | Layout unit by unit at 327.68 MHz | routed, no DRC, no negative setup or hold slack at either corner | 24 units laid out with the composed budgets at the present RTL, 22 pass (table in Layout); `cfr_subtract` ends at -1.6 ps of hold at the fast corner and `pass_sum` at -0.3 ps at the slow corner after hold repair; 30 units miss the budgets before placement and the other 6 that meet them are not laid out yet | `make pnr` |
 | Gate-level reset from X | every control output known | pass at the present RTL with synthesized netlists of the top level, register block, actuator and sequencer (no routed register block or sequencer exists under the present budgets) | `make gates` |
@@ -237,7 +237,7 @@ in ps at both corners.
 | Hold at macro inputs | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout. With the 20 ps hold point at unit ports, `corr_sums`, `cfr_subtract` and `act_lane` miss hold by 11 to 23 ps at macro inputs before placement, and after hold repair the `cfr_subtract` layout (`GENS` 2) still ends at -1.6 ps at the fast corner and `pass_sum` at -0.3 ps at the slow corner. The whole block has not been laid out. |
 | Formal depth | The sequencer bound of 296 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries, the unsteady retry included), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. The `sbd_rsqrt` of the table generator (`IN_W` 44) has no layout unit, so its RTL always stays in place. |
-| Reset in the timing | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`, and the synchronous reset also reaches the write logic of the register block. Before placement the reset is timed with an ideal driver, because its tree is only built in layout. The worst path of the whole block (+41.8 ps) starts at `rst_n` with the block's 900 ps input delay and no tree delay, and a unit sees the reset 1,400 ps into the cycle, which `act_output` misses by 1.9 ps before placement on its gated output. |
+| Reset in the timing | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`, and the synchronous reset also reaches the write logic of the register block. Before placement the reset is timed with an ideal driver, because its tree is only built in layout. The worst path of the whole block (+0.5 ps) starts at `rst_n` with the block's 900 ps input delay and no tree delay, so the reset tree of a layout of the whole block has no room, and a unit sees the reset 1,400 ps into the cycle, which `act_output` misses by 1.9 ps before placement on its gated output. |
 | Feedback transient during a verify | The verify checks that the feedback is steady over its 16 segments of 256 samples, so a gain step or dropout inside a verify capture before the commit is discarded and retried, and one after the commit rolls back at once (`loop_steady_*`, `loop_review_*`, `loop_guard_feedback_step`). Unsteady tries count in `DISCARD_UNSTEADY` alone. At the reset `STEADY_RHO` a -1 dB step that leaves fewer than about 105 samples of the window at the other gain is not caught, and a -1 dB step 96 samples into the first or last segment reads as steady (`loop_review_step_1db_*`). Strongly compressed tables also read as unsteady, so a chain started from poor tables can be skipped before the commit unless software raises or clears `STEADY_RHO` (adaptation description, Steadiness). |
 | Capture held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the capture of its chain back until the point passes (about 6.5 s), and in continuous mode the other chains wait meanwhile. A stop ends this wait, the hold-off between tries and the wait of generate for such a commit at once (`loop_guard_commit_wait`, `loop_edge_stop_holdoff`, `loop_guard_commit_stop`). |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 1,454 beats. |
