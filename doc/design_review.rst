@@ -1,18 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by three reviewers who had only
-the requirements and the plan. They worked concrete cases through it and
-reported faults they could show. A second reading of the plan added the
-four rows after the CFR main path. The rows from the unloaded refinement on
-came later. Those on the solver target, the single loading, the loading
-writes, the feedback step, the retry after the commit and the verify margin
-come from a review of the adaptation changes (loaded refinement, verify
-margin and steadiness) by one reviewer who had the requirements and the
-changed plan. The others come from the closed-loop bench, the model and
-synthesis. Each row gives the failing case, its severity, the fix now in the
-specification or the reason for none, and the test or run that covers it.
-Test names are the case names of ``make test``.
+Each row below is a fault found in the plan, by review against the
+requirements, on the closed-loop bench, in the model or in synthesis. A row
+gives the failing case, its severity, the fix in the specification or the
+reason for none, and the test or run that covers it. Test names are the case
+names of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -124,15 +117,25 @@ Test names are the case names of ``make test``.
      - Target missed
      - The refinement solves the loaded system ``(A + lambda_r·S^-2)·dc = b``
        of the adaptation description (section Refinement), with
-       ``lambda_r`` from the new register ``REFINED_LOADING``. Its reset
-       value is 2, equal to that of ``LOADING``, so the factor approximates
-       the very system that the refinement solves. In the loop model any
-       value from 1 to 16 keeps the converged iterations and zero keeps none.
+       ``lambda_r`` from the register ``REFINED_LOADING``. Its reset
+       value equals that of ``LOADING``, so the factor approximates the
+       very system that the refinement solves. In the loop model any value
+       from 1 to 16 keeps the converged iterations and zero keeps none.
        Zero refines ``A`` alone.
      - ``loop_adapt`` (``kept_after_convergence``, at most one rollback per
-       chain after the fourth iteration). ``loop_adapt`` is a known failure
-       for a pivot failure of the factor at the reset ``LOADING``, which
-       this fix does not touch.
+       chain after the fourth iteration).
+   * - A factor loading of 2 leaves the rounded Gram matrix of a real
+       capture too little margin. With that loading, eight iterations of
+       ``loop_adapt`` end chain 2 in ``PIVOT_FAIL`` in its seventh
+       iteration, where the pivot of row 21 comes out at -11.1 mantissa
+       steps.
+     - Target missed
+     - The reset value of ``LOADING`` and ``REFINED_LOADING`` is 8, which
+       leaves at least 6 steps of eigenvalue and 25 steps of pivot on every
+       Gram matrix of the bench and the model (adaptation description,
+       section Loading after reset).
+     - ``loop_adapt`` (eight iterations per chain, no pivot failure) and
+       ``python3 dv/unit/solver/loading_sweep.py``.
    * - Judging the solver target against the loaded solution would rewrite
        the target. The loaded solution lies -27 dB from the float64
        least-squares solution at condition number 1e4 and -2.4 dB at 1e6,
@@ -186,7 +189,7 @@ Test names are the case names of ``make test``.
        ``unit_correlator``, ``solution_pivot_zero``, ``review_readback``,
        ``adapt_solution``, ``edge_mem_end`` and ``engine_refused_read``.
        Timing: ``make synth SYN_TOP=sbd_solver`` (+1,047 ps setup at the
-       slow corner before placement).
+       slow corner before placement, with 900 ps budgets on every port).
    * - A verify without a steadiness check keeps bad tables after a gain
        step. A -10 dB step of the observation path inside the capture before
        the commit raises ``E_old``, so tables that the model finds 3.1 times
@@ -198,8 +201,8 @@ Test names are the case names of ``make test``.
        A segment with ``|g_k| > rho·X_k`` (``STEADY_RHO``) makes the try
        unsteady, and an unsteady try before the commit is discarded and
        retried (adaptation description, section Steadiness).
-     - ``loop_guard_feedback_step`` (the tables roll back, a known failure
-       for its discard count only), the ``steady_*_before`` cases (steps of
+     - ``loop_guard_feedback_step`` (the tables roll back, with one count
+       in ``DISCARD_UNSTEADY`` before the commit), the ``steady_*_before`` cases (steps of
        -1 dB and -10 dB and dropouts at 1/8, 1/2 and 7/8 of the window) and
        ``steady_dropout_short``, and ``unit_correlator`` (verdicts on either
        side of the threshold, exact against the model).
@@ -296,7 +299,7 @@ Test names are the case names of ``make test``.
        keep the block's budget, the reset has 500 ps for its tree, and every
        port has a driving cell and a load. Every timing summary judges setup
        and hold at both corners. A path that crosses a unit from port to port
-       has no time under these budgets, so 26 units miss them before
-       placement (README, known issues).
+       has no time under these budgets, which is why most of the units that
+       miss them before placement fail (README, Known issues).
      - ``make pnr-sta`` for every unit, ``make synth-full`` (the whole block
        with its own port budgets), ``make pnr``.
