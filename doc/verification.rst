@@ -178,44 +178,23 @@ An ``ACT_TAPS`` write two cycles after bypass is set at ``C`` must leave the
 unbypassed beats named ``C - 3`` to ``C``, still in the actuator, on the old
 taps. With table 0 moved to data tap 1, a design that takes the new taps
 early sends those beats out one sample late. ``dir_commit_edges`` meets the
-same write in its last step. Both cases failed before the actuator carried
-the taps with the beat and pass now. They were rerun with ``run.py --only``
-together with ``dir_act_edges``, ``dir_bypass_switch``, ``dir_bank_swap``,
-``dir_swap_taps``, ``stream_identity``, ``stream_random`` and
-``reset_actuator``, and the actuator proof was rerun. In a trial with only
-the data taps delayed and the index taps taken at the input,
-``dir_taps_in_flight`` failed, so the case covers both uses of the taps.
+same write in its last step. A design that delays only the data taps and
+takes the index taps at the input also fails ``dir_taps_in_flight``, so the
+case covers both uses of the taps.
 
 A window change is accepted two cycles after both stages are disabled, while
 the last enabled block of each stage is still in the search. The interface
 specification (Access rules and timing, CFR settings) gives that block the
 window it was enabled with, as for the enable bit, and so does the reference
-model. ``dir_window_in_search`` failed while the search read the window
-several cycles after the block's entry, and passes now that the window is
-carried with the block. ``dir_window_after_disable`` keeps the last enabled
-blocks to peaks that both windows treat alike, so it passed either way.
-With a copy of the model that reads the samples of disabled blocks as zero,
-the checks of ``dir_qualify_edges`` and ``dir_window_in_search`` against the
-design description fail, so both cases catch a search that loses the
-neighbours of an enabled block. The five new
-cases were run with ``run.py --only`` together with ``model_checks``,
-``dir_windows``, ``dir_enable_toggle``, ``dir_enable_edges``,
-``dir_settings_after_disable``, ``dir_drops``, ``dir_isolated_peak``,
-``dir_pulse_alloc_write``, ``cfr_overload_lanes`` and ``soak_traffic_2719``,
-which all pass with the changed model. The other cases were not rerun.
-
-After the search was changed to carry the window, ``dir_window_in_search``
-was rerun with ``run.py --only`` together with ``dir_window_after_disable``,
-``dir_windows``, ``dir_qualify_edges``, ``dir_enable_edges``,
-``dir_enable_toggle``, ``dir_settings_after_disable``, ``dir_isolated_peak``,
-``cfr_overload_lanes``, ``dir_drops`` and ``model_checks``, and all of them
-pass. The search proof needed one more helper invariant for the carried
-window, and all five proofs of ``make formal`` pass with it.
-
-These cases and the ``m_obs_sel`` check of ``tb_top`` were run with
-``run.py --only``, together with ``dir_reset_traffic``, ``dir_apb_in_reset``,
-``reset_actuator`` and ``reset_edges`` for the new check. The other top-level
-cases have not been rerun since that check was added.
+model. ``dir_window_in_search`` fails on a search that reads the window
+several cycles after the block's entry, so the window is carried with the
+block, and the search proof has a helper invariant for it.
+``dir_window_after_disable`` keeps the last enabled blocks to peaks that
+both windows treat alike, so it cannot tell the two apart. With a copy of
+the model that reads the samples of disabled blocks as zero, the checks of
+``dir_qualify_edges`` and ``dir_window_in_search`` against the design
+description fail, so both cases catch a search that loses the neighbours of
+an enabled block.
 
 CFR target
 ----------
@@ -339,8 +318,7 @@ The cases after ``loop_adapt`` form the suite ``adapt_checks``
        iteration must end without a skip or a failure and within the
        iteration budget, the ACLR is judged against the target after four
        and after eight iterations of every chain, and at most one rollback
-       per chain is allowed after the fourth (``kept_after_convergence``).
-       A known failure, for one pivot failure at the reset ``LOADING``
+       per chain is allowed after the fourth (``kept_after_convergence``)
    * - ``adapt_accumulators``
      - capture buffers, alignment and accumulators read back and matched
        bit for bit, two lane rotations identical
@@ -633,19 +611,17 @@ in ``dir_apb_held_reset`` and ``dir_apb_held_sweep_1`` to
 ``dir_apb_held_sweep_4``, and the testbench checks that ``prdata`` is zero
 in the wait state of a held write.
 
-``dir_register_walk`` found that a ``PULSE_DATA`` write with partial strobes
-was refused but still stepped the tap field of ``PULSE_ADDR``, which the
-interface specification forbids. The reference model stepped it as well, so
-the soak cases had not seen it. Both are mended, and the walk and the four
-top-level soak cases pass. Counter saturation at 2^32 - 1 and the wrap of the beat
-counter take too many cycles for a top-level case and are not checked.
+A ``PULSE_DATA`` write with partial strobes must not step the tap field of
+``PULSE_ADDR``, which ``dir_register_walk`` checks and the soak cases do not.
+Counter saturation at 2^32 - 1 and the wrap of the beat counter take too
+many cycles for a top-level case and are not checked.
 
-We drew twelve random one-line faults in ``sbd_regs`` and ``sbd_regs_chain``
-with the mutant operators and ran the register cases on each RTL copy.
-``dir_registers`` failed on 9 of them, ``dir_register_walk`` and
-``dir_apb_in_reset`` on 10 each and ``dir_late_commit_clear`` on 4, and two
-faults in ``sbd_regs_chain`` passed every case. Those two have not been
-looked into. This was RTL only, and no netlist was run.
+Of twelve random one-line faults drawn in ``sbd_regs`` and
+``sbd_regs_chain`` with the mutant operators, ``dir_registers`` catches 9,
+``dir_register_walk`` and ``dir_apb_in_reset`` 10 each and
+``dir_late_commit_clear`` 4. Two faults in ``sbd_regs_chain`` pass every
+case and have not been analysed. These faults were run on the RTL only,
+not on a netlist.
 
 Interface edge rules
 --------------------
@@ -699,12 +675,10 @@ known failure alone.
        coefficients as before, and ``ITER_CYCLES`` set by the first
        iteration
 
-Each case was seen to fail with a fault put into a copy of its
-expectations (a stop pending bit after the idle stop, the pending swap
-moved to the new point, its lane one sample early, the second swap one
-beat late, ``SKIPPED`` not expected, two tries expected). ``edge_mem_end`` and
-``edge_setup_in_reset`` failed at first, and the register block was mended
-for them. Neither is listed as a known failure.
+Each case fails with a fault put into a copy of its expectations (a stop
+pending bit after the idle stop, the pending swap moved to the new point,
+its lane one sample early, the second swap one beat late, ``SKIPPED`` not
+expected, two tries expected).
 
 ``dv/tests/loop_boundary.py`` holds the case ``boundary_mem_read`` (suite
 ``loop_boundary_mem_read``). Chain 0 runs in bypass with CFR off, so its z
@@ -716,21 +690,18 @@ step nothing, so the k-th accepted read must be buffer word k, taken from
 the stimulus once 120 beats read back afterwards have been matched to it.
 The case runs twice, the second time with the burst one cycle later, so
 that the first read after busy has its setup phase in the last busy cycle
-in one round and in the first idle cycle in the other. The case first
-failed in both rounds, because that read was accepted with a stale word.
-The engine registers read the buffer and accumulator RAMs for a setup
-phase in the cycle before it, and only while the engine is idle. They now
-also refuse a read when the engine was busy in that cycle, and the case
-passes with 161 of the 300 reads accepted in each round.
+in one round and in the first idle cycle in the other. The engine
+registers read the buffer and accumulator RAMs for a setup phase in the
+cycle before it, so a read is refused when the engine was busy in that
+cycle, or it would return a stale word. In each round 161 of the 300 reads
+are accepted.
 
 The second case of the file, ``boundary_init_bypass`` (suite
 ``loop_boundary_init_bypass``), initialises chain 1 straight after reset,
 with the chain in bypass at index shift 1. Both banks must then read loaded,
-no engine event may be raised, and ``ACT_CTRL`` must read the shift alone.
-The case was first written to expect bypass still set, because the
-interface specification had no rule for it, and failed. The specification
-now states that an initialise clears bypass and keeps the shift, which
-``loop_adapt`` also relies on, and the case checks that rule.
+no engine event may be raised, and ``ACT_CTRL`` must read the shift alone,
+because an initialise clears bypass and keeps the shift (interface
+specification, Actuator control). ``loop_adapt`` relies on the same rule.
 
 The cases ``boundary_mem_reset`` and ``boundary_mem_reset_busy`` (suites
 ``loop_boundary_mem_reset`` and ``loop_boundary_mem_reset_busy``) fill the
@@ -848,7 +819,7 @@ checks what the specification does fix and prints what it observes.
      - ``edge_setup_in_reset``, ``dir_reset_traffic``, ``dir_apb_in_reset``,
        ``control_reset_capture``
 
-The new cases are each a suite of ``run.py`` like the other edge cases.
+The cases below are each a suite of ``run.py`` like the other edge cases.
 
 .. list-table::
    :header-rows: 1
@@ -902,14 +873,11 @@ Because the reads are two cycles apart, this and the late-commit timing of
 other event timing rows and the engine settings are checked by the cases
 below.
 
-Before the rule on several command bits was made, the idle start with stop
-started an iteration and dropped the stop, and the idle stop with initialise
-ran the initialise, so the rule now refuses both. Every check of the cases
-above is an assertion. The two timing checks were seen to fail with a fault
-put into a copy of their expectations (``irq`` expected two cycles early, the
-late commit two cycles late). ``guard_commit_wait`` and ``edge_stop_holdoff``
-were also run against a sequencer that lets a stop sit out the quiet wait and
-the hold-off, and the step checker stopped each run there.
+Every check of the cases above is an assertion. The two timing checks fail
+with a fault put into a copy of their expectations (``irq`` expected two
+cycles early, the late commit two cycles late). Against a sequencer that
+lets a stop sit out the quiet wait and the hold-off, the step checker stops
+``guard_commit_wait`` and ``edge_stop_holdoff`` there.
 
 Engine settings
 ~~~~~~~~~~~~~~~
@@ -976,13 +944,12 @@ counter are read in turn, each is seen every four cycles.
        (before the first substitutions end) both set the number of
        refinement steps, seen in the length of solve, and
        ``REFINE_THRESHOLD`` at its largest written in correlate ends the
-       refinement after one whole step. We measured 1,809 cycles a step, the
-       first step costs 620 more (within 32), and the exit 1,280 more than
-       the same steps by ``REFINE`` (within 32). ``REFINE`` lowered from 6
-       to 1 10,000 cycles into solve ends the refinement with the step in
-       progress or the next one, judged to half a step. It first ran 33
-       steps, because the last step was found by equality on a 5-bit count,
-       and the solver now compares with at least
+       refinement after one whole step. The step length is measured from the
+       runs, and the first step must take 620 cycles more and an early exit
+       1,280 more than the same steps by ``REFINE``, each within 32
+       (adaptation description, section Refinement). ``REFINE`` lowered from
+       6 to 1 10,000 cycles into solve ends the refinement with the step in
+       progress or the next one, judged to half a step
    * - ``settings_commit``
      - ``COMMIT_LEAD`` of 40 written in verify before is used by the engine
        swap. ``SETTLE`` of 900 written at the start of commit, before
@@ -1003,14 +970,12 @@ counter are read in turn, each is seen every four cycles.
        0xFFFF written over 0 keeps them. 0xFFFF written over 0 at least 35
        cycles into decide, after the last read, still rolls back
 
-``settings_solve`` failed at first. With ``LOADING`` at 200 before the
-start and 2 written at the start of solve, ``x0`` matched neither loading
+``settings_solve`` catches a solver that adds the register value to each
+diagonal entry as the entry passes, so that a write during the load reaches
+only some of them. With ``LOADING`` at 200 before the start and 2 written at
+the start of solve, ``x0`` of such a solver matches neither loading
 (relative error 0.85 against 2 and 2.5 against 200, where the bound is
-0.21), while the same run without the write matched 200 to 0.011. The
-solver added the register value to each diagonal entry as the entry passed,
-so a write during the load reached only some of them. The load now holds
-the loading from the first cycle of solve, and the case passes, as do the
-other five.
+0.21), while the same run without the write matches 200 to 0.011.
 
 Some rows can only be checked in part. The lane rotation has no effect at
 the ports by design, so only the absence of damage from a change during a
@@ -1167,10 +1132,8 @@ sample with ``CLIP_MAX`` at 0 and 1, rails on Q at both ends of the scale, a
 sample with I and Q both at a rail counted once, and delays of -1, -0.3,
 0.05, 255.5 and 256.3 samples judged by the adaptation model.
 
-The four closed-loop cases and ``unit_capture_edges`` pass on the present
-RTL. Each closed-loop case takes about 12 seconds of simulation besides its
-calibration. After the bench changes, ``loop_reset`` and
-``dir_reset_traffic`` were rerun, and the other closed-loop suites were not.
+Each closed-loop case takes about 12 seconds of simulation besides its
+calibration.
 
 Table ownership and engine hangs
 --------------------------------
@@ -1313,14 +1276,12 @@ about half a minute.
        bypassed. Discarded and rolled back as in ``bypass_edge_set_last``
 
 In every one the coefficients are unchanged and the DAC output matches the
-tables in use once bypass is clear. The four cases pass on the present RTL.
+tables in use once bypass is clear.
 
-One of the guard cases fails on the present RTL and is listed as a known
-failure. ``guard_feedback_step`` puts a -10 dB feedback step inside the
-verify capture before the commit of tables 3.1 times worse. The steadiness
-check now discards that try and the tables roll back, but the case still
-wants no discards, while the interface specification counts every unsteady
-try in ``DISCARD_OBS``.
+``guard_feedback_step`` puts a -10 dB feedback step inside the verify
+capture before the commit of tables 3.1 times worse. The steadiness check
+discards that try, with one count in ``DISCARD_UNSTEADY`` and none in the
+other discard counters, and the tables roll back.
 
 Stop cases
 ----------
@@ -1433,14 +1394,10 @@ cycles and once with a read every other cycle to find it within two. The
 stop runs then repeat that script with the stop at an exact cycle, and every
 run starts from the same beat so that the engine timing repeats.
 
-Two cases failed at first. In ``stop_verify_last_try`` the stop in the
-discarded last try before the commit raised ``ROLLBACK`` and ``SKIPPED``, and
-in ``stop_verify_align_fail`` the stop raised ``ROLLBACK``, where the cases
-expected the bits of the stop's row alone. The interface specification did
-not say whether ``ROLLBACK`` is the own bit of a failed verify before the
-commit. It now says so, the two cases expect it, and the tables,
-coefficients and banks were right in both.
-The other fourteen cases pass. A stop seen in the last cycle of
+In ``stop_verify_last_try`` and ``stop_verify_align_fail`` the failed
+verify before the commit raises ``ROLLBACK`` (and ``SKIPPED`` for the
+discarded capture) besides the bits of the stop's row, as the interface
+specification gives (section Engine access rules). A stop seen in the last cycle of
 verify before, of verify after or of decide is taken by that step, and one
 seen in the first cycle of commit or decide by the new step. One seen in the
 closing cycle reads as pending there and changes nothing, and in continuous
@@ -1475,7 +1432,7 @@ test.
    * - ``steady_step_1db_*``, ``steady_step_10db_*``, ``steady_dropout_*``
      - a -1 dB or -10 dB gain step, or a dropout of 100 beats, at 1/8, 1/2
        or 7/8 of the window, before or after the commit. Before the commit
-       the try is discarded (``DISCARD_OBS`` counts it), the retry follows
+       the try is discarded (``DISCARD_UNSTEADY`` counts it), the retry follows
        after the hold-off and the 3.1 times worse tables roll back. The
        middle position runs once more as the only try, which skips the chain
        with the disturbed try in the buffers and unsteady in the model.
@@ -1551,7 +1508,7 @@ in commit when the try was steady.
    * - ``review_step_1db_*``, ``review_step_10db_*``, ``review_dropout_*``
      - a -1 dB or -10 dB step, or a dropout of 100 beats, in the first and in
        the last segment, before or after the commit. An unsteady try before
-       the commit skips the chain with one count in ``DISCARD_OBS``, and a
+       the commit skips the chain with one count in ``DISCARD_UNSTEADY``, and a
        steady one goes on to commit. After the commit an unsteady capture
        rolls back at once with the first try in the buffers, and a steady one
        goes to the compare
@@ -1559,7 +1516,7 @@ in commit when the try was steady.
      - a dropout of 20 beats in segment 7 of the capture after the commit
    * - ``review_all_tries``
      - with ``STEADY_RHO`` at 1 and two tries, the first unsteady try counts
-       in ``DISCARD_OBS`` while the step still reads verify before and no
+       in ``DISCARD_UNSTEADY`` while the step still reads verify before and no
        status bit is set, verify before lasts two tries and the hold-off, and
        the iteration ends with ``SKIPPED``, ``ROLLBACK`` and ``ITER_DONE``, an
        exact ``ITER_CYCLES``, the shadow bank not loaded and the current and
@@ -1572,7 +1529,7 @@ in commit when the try was steady.
        description, or a rollback at once when the capture after the commit
        is unsteady
 
-Every review case passes. With all 12 refinement steps the iteration takes
+With all 12 refinement steps the iteration takes
 244,872 cycles (kept) and 244,626 cycles (rolled back), and at the reset
 ``REFINE_THRESHOLD`` the refinement leaves early and the iteration takes
 238,920 cycles, as in ``adapt_time``, which therefore does not measure the
@@ -1580,15 +1537,13 @@ longest iteration. The -1 dB steps 96 samples inside the edge segments are
 steady in the model (largest ``|g_k|/X_k`` 0.020 to 0.037) and the block
 keeps them too. Every -10 dB step and dropout there is unsteady in the model
 and handled as the outcome table requires. In ``review_worse_2x`` the tables
-on chain 0 gave ``q`` = 1.609 against 1.578, only 2 % past the margin. A
+on chain 0 give ``q`` = 1.609 against 1.578, only 2 % past the margin. A
 case that wants every 2 times worse table rolled back can fail on a correct
 block, because the adaptation description keeps such tables in 2.9 to
 12.6 % of iterations.
 
-The expected ``DISCARD_OBS`` counts of the unsteady outcomes follow the
-interface specification as it now reads, which counts unsteady verify
-captures there. They change if unsteady captures get a counter of their
-own, and so does the wait on ``DISCARD_OBS`` in ``review_all_tries``.
+An unsteady try counts in ``DISCARD_UNSTEADY`` alone, so every review and
+steadiness case also requires the other discard counters to stay at zero.
 
 Random soak
 -----------
@@ -1646,12 +1601,12 @@ generator counts every write it expects to be refused for this reason alone,
 wherever it comes from. The case fails when the model takes one of them or
 when either count is zero, and the counts are written to ``meta.txt`` of the
 case. The closed-loop soak below checks its software chains the same way.
-The top-level soak cases counted 17 and 17 such refusals of a ``COMMIT`` and
-of a bypass clear (``soak_registers_1201``) and 26 and 25
-(``soak_traffic_2719``), and all four pass with the new action. The
-closed-loop soak counted 23 and 23 (``soak_loop_3308``), 59 and 57
-(``soak_loop_6007``), 33 and 34 (``soak_loop_1065``) and 23 and 22
-(``soak_loop_2068``) on its software chains, and all four pass.
+The top-level soak counts 17 and 17 such refusals of a ``COMMIT`` and of a
+bypass clear in ``soak_registers_1201`` and 26 and 25 in
+``soak_traffic_2719``. The closed-loop soak counts 23 and 23
+(``soak_loop_3308``), 59 and 57 (``soak_loop_6007``), 33 and 34
+(``soak_loop_1065``) and 23 and 22 (``soak_loop_2068``) on its software
+chains.
 
 Each case takes about 60 to 80 seconds on one core with its model.
 
@@ -1755,8 +1710,7 @@ follows.
      - 3
      - 2 (``ACT_STATUS`` 0x4)
 
-Every refusal and every taken commit matched the rule, and all four cases
-pass. Each is its own ``run.py`` suite (``loop_soak_3308``,
+Every refusal and every taken commit matches the rule. Each case is its own ``run.py`` suite (``loop_soak_3308``,
 ``loop_soak_6007``, ``loop_soak_1065``, ``loop_soak_2068``) and takes about
 50 to 85 seconds of simulation and 55 seconds of model. Pulse
 edits are left to the top-level soak, because every pulse version costs the
@@ -1850,12 +1804,10 @@ behavioural models. A netlist with any other sequential cell fails to build.
 Results
 ~~~~~~~
 
-``make gates`` passes: ``top`` (synthesized), ``regs`` (routed register
-block with the synthesized glue), ``actuator`` (synthesized) and
-``sequencer`` (routed). Every unit laid out with the present RTL was run
-with ``make gates-top`` against the present RTL of the rest of the block,
-and 30 of the 31 pass. ``cfr_subtract`` is not run, because it is laid out
-with two generators and matches no instance.
+The results of ``make gates`` and ``make gates-top`` are in the README
+(Measured results). The case of every unit is set in ``dv/gates/gates.mk``,
+and the table gives some of them. ``cfr_subtract`` is laid out with two
+generators, so its netlist matches no instance and it is not run.
 
 .. list-table::
    :header-rows: 1
@@ -1864,7 +1816,8 @@ with two generators and matches no instance.
      - Case
      - Instances with the netlist
    * - ``regs``
-     - ``dir_registers``, ``dir_register_walk`` and ``dir_apb_in_reset``
+     - ``dir_registers``, ``dir_register_walk``, ``dir_apb_in_reset`` and
+       ``dir_apb_held_reset``
      - 1
    * - ``cfr_alpha``, ``cfr_alloc``, ``cfr_search_ctrl``, ``cfr_cancel_ctrl``, ``chain_input``
      - ``dir_isolated_peak``
@@ -1888,17 +1841,18 @@ with two generators and matches no instance.
      - ``adapt_solution``
      - 1
 
-We have seen the checks fail. With the reset of one flip-flop removed from a
-copy of a netlist (``access_reg`` in the registers, ``active_bank`` in the
-actuator, ``state_reg[0]`` in the sequencer) ``make gates`` fails, and so
-does a missing netlist. With one XNOR cell of the CORDIC netlist changed to
-XOR, ``dir_isolated_peak`` reports 1,012 mismatching cycles, and with the
-AND gate that drives ``prdata[3]`` of the routed register block changed to
-an OR, ``dir_registers`` fails at the ``ID`` read. A random gate change
-elsewhere in the register block was not caught by ``dir_registers``,
-because the case reads out only part of the block. The register block
-therefore also runs ``dir_register_walk`` and ``dir_apb_in_reset``, which read
-out every register, and both pass on the routed netlist.
+Both checks fail on a faulty netlist. With the reset of one flip-flop
+removed from a copy of a netlist (``access_reg`` in the registers,
+``active_bank`` in the actuator, ``state_reg[0]`` in the sequencer)
+``make gates`` fails, and so does a missing netlist. With one XNOR cell of
+the CORDIC netlist changed to XOR, ``dir_isolated_peak`` reports 1,012
+mismatching cycles, and with the AND gate that drives ``prdata[3]`` of a
+routed register block changed to an OR, ``dir_registers`` fails at the
+``ID`` read. A random gate change elsewhere in the register block can pass
+``dir_registers``, because the case reads out only part of the block. The
+register block therefore also runs ``dir_register_walk`` and
+``dir_apb_in_reset``, which read out every register, and
+``dir_apb_held_reset``.
 
 Static timing
 -------------
