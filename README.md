@@ -220,6 +220,11 @@ in ps at both corners.
 | `pass_mul` | `sbd_solver_pass_mul` | full | 16,917 | 0 | 2,011 | 0 | 0 | +896.7 | +24.4 | +1,249.6 | +14.2 | pass |
 | `cordic` | `sbd_cordic` | `USER_W` 5 | 17,114 | 0 | 2,144 | 0 | 0 | +278.4 | +4.8 | +952.4 | +10.3 | pass |
 | `align_sums` | `sbd_align_fit_sums` | full | 14,981 | 0 | 1,864 | 0 | 0 | +30.1 | +28.9 | +805.1 | +20.9 | pass |
+| `align_taps` | `sbd_align_taps` | full | 22,524 | 0 | 2,651 | 0 | 0 | +901.6 | +50.2 | +1,236.0 | +35.1 | pass |
+| `pass_scale` | `sbd_solver_pass_scale` | full | 19,010 | 0 | 2,420 | 0 | 0 | +663.8 | +1.5 | +1,121.2 | +8.3 | pass |
+| `corr_lane` | `sbd_corr_lane` | full | 22,978 | 0 | 3,089 | 0 | 0 | +685.0 | +11.5 | +1,130.3 | +12.6 | pass |
+| `corr_basis` | `sbd_corr_basis` | full | 29,740 | 0 | 3,932 | 0 | 0 | +818.9 | +10.7 | +1,177.0 | +14.3 | pass |
+| `reader` | `sbd_reader` | full | 30,798 | 0 | 3,760 | 0 | 0 | +33.9 | +39.0 | +819.1 | +25.9 | pass |
 
 ## Known issues
 
