@@ -7,7 +7,7 @@ RTL_MACRO_F := rtl/sbd_asap7.f
 MACRO_MODELS = $(wildcard dv/macros/*.v)
 RTL_SOURCES  = $(filter %.v,$(shell cat $(RTL_F)))
 
-.PHONY: all lint elab test synth synth-full pnr pnr-unit pnr-sta mutants clean
+.PHONY: all lint elab test synth synth-full pnr pnr-unit pnr-sta pnr-check mutants clean
 
 all: lint elab test
 
@@ -211,14 +211,54 @@ pnr-unit:
 
 # Netlist timing of one unit after PNR_STEP=synth, to find cuts that cannot
 # close before the unit goes to layout
-PNR_RESULTS = $(PNR_DIR)/$(UNIT)/results/asap7/$(word 1,$(PNR_UNIT.$(UNIT)))/base
+PNR_TOP     = $(word 1,$(PNR_UNIT.$(1)))
+PNR_NETLIST = $(PNR_DIR)/$(1)/results/asap7/$(call PNR_TOP,$(1))/base/1_2_yosys.v
+PNR_STA     = SBD_TOP=$(call PNR_TOP,$(1)) SBD_NETLIST=$(call PNR_NETLIST,$(1)) \
+              SBD_SDC=$(CURDIR)/syn/constraint.sdc SBD_STAGE=synth SBD_WC_LIBS="$(SYN_WC_LIBS)" \
+              SBD_BC_LIBS="$(SYN_BC_LIBS)" SBD_PATH_KINDS=1 sta -no_init -exit syn/sta.tcl
 
 pnr-sta:
 	test -n "$(PNR_UNIT.$(UNIT))" || { echo "unknown layout unit $(UNIT)"; exit 1; }
-	set -o pipefail; SBD_TOP=$(word 1,$(PNR_UNIT.$(UNIT))) SBD_NETLIST=$(PNR_RESULTS)/1_2_yosys.v \
-	  SBD_SDC=$(CURDIR)/syn/constraint.sdc SBD_STAGE=synth SBD_WC_LIBS="$(SYN_WC_LIBS)" SBD_BC_LIBS="$(SYN_BC_LIBS)" \
-	  SBD_PATH_KINDS=1 sta -no_init -exit syn/sta.tcl | tee $(PNR_DIR)/$(UNIT)/sta.txt
+	set -o pipefail; $(call PNR_STA,$(UNIT)) | tee $(PNR_DIR)/$(UNIT)/sta.txt
 	grep -q "^worst slack max" $(PNR_DIR)/$(UNIT)/sta.txt
+
+# Both steps for every unit of PNR_UNITS, then one table. A unit that fails
+# leaves no report behind, and the table counts it as failed.
+pnr-check:
+	status=0; $(MAKE) --no-print-directory -k $(PNR_UNITS:%=$(PNR_DIR)/%/sta.txt) || status=1; \
+	  python3 syn/pnr_summary.py --before-placement $(PNR_DIR) $(PNR_UNITS) && exit $$status
+
+# Synthesis takes only the clock period from the SDC, so a unit netlist
+# follows the RTL, the flow settings and the period, and a change of the
+# budgets only times the netlists again. The period is kept in the name of
+# an empty file.
+PNR_PERIOD      := $(PNR_DIR)/clock_period_$(shell sed -n 's/^set clk_period *//p' syn/constraint.sdc)
+PNR_SYN_INPUTS   = $(RTL_SOURCES) $(wildcard rtl/*.vh) syn/config.mk $(PNR_PERIOD)
+PNR_STA_INPUTS   = syn/sta.tcl syn/constraint.sdc $(wildcard syn/budgets.txt)
+
+$(PNR_PERIOD):
+	mkdir -p $(PNR_DIR)
+	rm -f $(PNR_DIR)/clock_period_*
+	touch $@
+
+define PNR_SYNTH
+$(call PNR_NETLIST,$(1)): $(PNR_SYN_INPUTS)
+	mkdir -p $(PNR_DIR)/$(1)
+	rm -f $(PNR_DIR)/$(1)/sta.txt $$(dir $$@)1_1_yosys_canonicalize.rtlil
+	echo $(PNR_UNIT.$(1)) > $(PNR_DIR)/$(1)/unit.txt
+	$$(MAKE) -j1 -C $(PNR_DIR)/$(1) $$(ORFS_ARGS) SBD_STAGE=layout SBD_TOP=$(call PNR_TOP,$(1)) \
+	  SBD_PARAMS="$(wordlist 2,100,$(PNR_UNIT.$(1)))" results/asap7/$(call PNR_TOP,$(1))/base/1_2_yosys.v \
+	  > $(PNR_DIR)/$(1)/synth.txt 2>&1 || { tail -20 $(PNR_DIR)/$(1)/synth.txt; exit 1; }
+endef
+$(foreach unit,$(PNR_ALL),$(eval $(call PNR_SYNTH,$(unit))))
+.PRECIOUS: $(foreach unit,$(PNR_ALL),$(call PNR_NETLIST,$(unit)))
+
+$(foreach unit,$(PNR_ALL),$(eval $(PNR_DIR)/$(unit)/sta.txt: $(call PNR_NETLIST,$(unit))))
+$(PNR_ALL:%=$(PNR_DIR)/%/sta.txt): $(PNR_DIR)/%/sta.txt: $(PNR_STA_INPUTS)
+	rm -f $@
+	$(call PNR_STA,$*) > $@.part
+	grep -q "^worst slack max" $@.part
+	mv $@.part $@
 
 include dv/gates/gates.mk
 include dv/mutants/mutants.mk
