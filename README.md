@@ -89,6 +89,7 @@ below target.
 | `make -j2 synth-full` | Bottom-up ASAP7 synthesis of the whole block: the chain and the engine once each, the top with both as black boxes, the netlists joined (four instances of the one chain netlist) and timed at both corners, with a summary that fails on any negative setup or hold slack at either corner. About 78 minutes here with the two units side by side, and 13 GiB for the timing of the whole block |
 | `make pnr` | Layout of the units listed in the Makefile, one after the other, and a summary of their reports |
 | `make pnr-unit UNIT=regs PNR_STEP=synth`, `make pnr-sta UNIT=regs` | Synthesis of one layout unit, then setup and hold of its netlist at both corners before placement, with the worst slack of each kind of path (port to port, port to flop, flop to port, reset) |
+| `make -j3 pnr-check` | The same two steps for every unit of `PNR_UNITS`, three units at a time, and one table of cells, worst slack and worst kind of path per unit. It fails if any unit misses or has no report. A unit is synthesized again only when the RTL, `syn/config.mk` or the clock period changes, so after a change of the SDC or the budget table the netlists are only timed again |
 | `make gates` | Gate-level reset check from X in Icarus, with the routed register block and sequencer where their layouts have finished and their synthesized netlists otherwise |
 | `make gates-top GATES_TOP_UNIT=regs` | The case chosen for one layout unit in `dv/gates/gates.mk`, run with the unit's routed netlist in place of its RTL |
 | `make gates-layouts` | The same for every unit found in `PNR_DIR`, with a verdict per unit and a count |
@@ -125,6 +126,7 @@ OpenROAD flow and run outside CI.
 | One chain alone, same run, with the unit budgets at its ports | no negative slack | setup -413.1 ps at the slow corner and -195.9 ps at the fast corner on paths that cross the chain from port to port (`pulse_addr` to `pulse_rd_data`), which the half-cycle point leaves no time, hold +5.9 and -1.5 ps (the same macro inputs), 675,353 cells, 90,098 um2 with 28 macros | `make synth-full` |
 | Adaptation engine alone, same run, with the unit budgets at its ports | no negative slack | setup -1,058.7 ps at the slow corner and -510.6 ps at the fast corner (from the engine register address `access_addr` through the engine to its `shadow_drop` output, port to port), hold +5.9 and +4.5 ps, 1,228,215 cells, 177,290 um2 with 72 macros | `make synth-full` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells, with the earlier budgets of 900 ps on every port; not run again | `make synth SYN_TOP=sbd_solver` |
+| Layout units before placement | no negative setup or hold slack at either corner | 30 of 60 units pass (table in Layout). 21 min for all 60 with three units side by side and a layout and a whole-block synthesis running beside them, 3.5 min to time the netlists again after an SDC change | `make -j3 pnr-check` |
 | Layout unit by unit at 327.68 MHz | routed, no DRC, no negative setup or hold slack at either corner | 24 units laid out with the composed budgets at the present RTL, 22 pass (table in Layout); `cfr_subtract` ends at -1.6 ps of hold at the fast corner and `pass_sum` at -0.3 ps at the slow corner after hold repair; 30 units miss the budgets before placement and the other 6 that meet them are not laid out yet | `make pnr` |
 | Gate-level reset from X | every control output known | pass at the present RTL with synthesized netlists of the top level, register block, actuator and sequencer (no routed register block or sequencer exists under the present budgets) | `make gates` |
 | Top-level case with a routed unit netlist in place of its RTL | bit-exact | 13 of the units laid out with the present budgets at full size pass their case one at a time with their routed netlist (`act_history`, `cfr_alloc`, `cfr_alpha`, `chain_input`, `corr_steady`, `corr_z_term`, `divider`, `ram_sp`, `refine_ctrl`, `solver_load`, `tablegen_clamp`, `tablegen_norm`, `tablegen_terms`); the others were not run. The synthesized register block at the present RTL passes `dir_registers`, `dir_register_walk`, `dir_apb_in_reset` and `dir_apb_held_reset` (`make gates-top-synth GATES_TOP_UNIT=regs`) | `make gates-top` |
@@ -147,16 +149,16 @@ chain, actuator, CFR search and cancellation, capture, alignment,
 correlator, solver, table generator and engine) hold only instances and
 wires, so every cell of the block lies in one of the units.
 
-Before placement (`make pnr-sta` after `make pnr-unit PNR_STEP=synth`), 30
-of the 60 units meet these budgets at both corners: `act_history`,
-`align_sums`, `align_taps`, `capture_rules`, `cfr_alloc`, `cfr_alpha`,
-`cfr_gen`, `cfr_peak`, `chain_input`, `cordic`, `corr_basis`, `corr_lane`,
-`corr_steady`, `corr_tree`, `corr_z_term`, `divider`, `pass_mul`,
-`pass_scale`, `pass_sum`, `ram_sp`, `reader`, `refine_ctrl`, `rsqrt`,
-`solver_load`, `solver_mac`, `solver_update`, `tablegen_clamp`,
-`tablegen_norm`, `tablegen_terms` and `xcorr`. The other 30 miss as below.
-Slack is in ps, the worst setup at the slow corner and the worst hold at
-either corner, and the worst path is named by its start and end ports.
+Before placement (`make -j3 pnr-check`), 30 of the 60 units meet these
+budgets at both corners: `act_history`, `align_sums`, `align_taps`,
+`capture_rules`, `cfr_alloc`, `cfr_alpha`, `cfr_gen`, `cfr_peak`,
+`chain_input`, `cordic`, `corr_basis`, `corr_lane`, `corr_steady`,
+`corr_tree`, `corr_z_term`, `divider`, `pass_mul`, `pass_scale`, `pass_sum`,
+`ram_sp`, `reader`, `refine_ctrl`, `rsqrt`, `solver_load`, `solver_mac`,
+`solver_update`, `tablegen_clamp`, `tablegen_norm`, `tablegen_terms` and
+`xcorr`. The other 30 miss as below. Slack is in ps, the worst setup at the
+slow corner and the worst hold at either corner, and the worst path is named
+by its start and end ports.
 
 | Unit | Cells | Setup WC | Hold | Worst path |
 |---|---|---|---|---|
@@ -165,7 +167,7 @@ either corner, and the worst path is named by its start and end ports.
 | `stream` | 1,254 | -667.8 | +26.4 | port to port (`limit` to `ram_en`) |
 | `solver_vec` | 16,331 | -652.5 | +26.9 | port to port (`block` to `result_exp`) |
 | `solver_cache` | 16,400 | -611.3 | +5.9 | port to port (`recip_shift` to `mac_a_i`) |
-| `regs` | 15,829 | -589.6 | +26.9 | port to port (`commit_pending` to `pulse_wr_en`), port to flop -58.2 |
+| `regs` | 15,898 | -589.4 | +26.9 | port to port (`commit_pending` to `pulse_wr_en`), port to flop -0.6 |
 | `sequencer` | 6,826 | -582.0 | +19.0 | port to port (`acc_rd_data` to `shadow_drop`) |
 | `coef_store` | 27,098 | -574.4 | +40.2 | port to port (`mem_index` to `mem_rd_data`) |
 | `align_result` | 16,852 | -507.5 | +27.2 | port to port (`recip_i` to `recip_num`) |
