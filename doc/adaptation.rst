@@ -300,10 +300,10 @@ alone and converges to the unloaded least-squares solution.
 
 The loading term is ``lambda_r·S^-2`` rather than ``lambda_r·I`` because one
 loading in unscaled coordinates would load columns whose powers lie up to 64
-times apart very unevenly. In a review model such a loading missed -60 dB in
-21 of 40 matrices at condition number 1e6. The refinement keeps its vectors
-unscaled and adds the term exactly, as below, which solves the same system as
-a refinement in the scaled coordinates.
+times apart very unevenly, and it misses -60 dB on about half of the
+matrices at condition number 1e6 (design review). The refinement keeps its
+vectors unscaled and adds the term exactly, as below, which solves the same
+system as a refinement in the scaled coordinates.
 
 Residuals and products are exact. The correlation engine returns
 ``b·2^F - A·V`` for ``V = x0·2^F`` and ``A·V`` for the direction ``V = p``,
@@ -417,14 +417,14 @@ steps in an entry). For example, the unit bench matrix at condition number
 1e6 keeps a smallest eigenvalue of 1.95 steps after rounding and a loading
 of 2, yet its factor fails in row 23.
 
-The former reset value of 2 left too little margin. In a run of
-``loop_adapt`` without the stop after four iterations, the seventh iteration
-of chain 2 ended with ``PIVOT_FAIL``. The rounded matrix of that solve had
-a smallest eigenvalue of 0.02 steps with its loading, and the pivot of row
-21 came out at -11.1 steps. The adaptation model gives the same failure from
-the accumulators of that solve. It also matches every loaded mantissa and
-every factor entry of the 96 solves (64 at a loading of 2 and 32 at 8), so
-the factor arithmetic is not at fault.
+A loading of 2 leaves too little margin. With it, eight iterations of
+``loop_adapt`` end the seventh iteration of chain 2 in ``PIVOT_FAIL``. The
+rounded matrix of that solve has a smallest eigenvalue of 0.02 steps with
+its loading, and the pivot of row 21 comes out at -11.1 steps. The
+adaptation model gives the same failure from the accumulators of that
+solve. It also matches every loaded mantissa and every factor entry of the
+96 logged solves (64 at a loading of 2 and 32 at 8), so the factor
+arithmetic is not at fault.
 
 We chose the reset values of ``LOADING`` and ``REFINED_LOADING`` on the
 Gram matrices of the closed loop (``python3 dv/unit/solver/loading_sweep.py``).
@@ -584,26 +584,17 @@ Segment ``k`` is unsteady when
 which is ``|g_k| > rho·X_k`` with ``rho = STEADY_RHO / 2^16``, evaluated
 exactly. A capture with at least one unsteady segment is unsteady.
 ``STEADY_RHO`` = 0 turns the check off. The value is taken once, at the start
-of the error pass of each try. An unsteady capture is never compared:
+of the error pass of each try.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unsteady capture
-     - Outcome
-   * - verify before, a further try is left
-     - The try is discarded like a capture that breaks a discard rule. It
-       counts in ``DISCARD_UNSTEADY``, and the next try follows after the
-       hold-off in ``RETRY[31:16]``.
-   * - verify before, last try
-     - As for a verify capture still discarded after its last try: the chain
-       is skipped, the tables in use stay, the pending coefficients are
-       dropped, the shadow bank is marked not loaded, and the iteration ends
-       with ``SKIPPED``, ``ROLLBACK`` and ``ITER_DONE``.
-   * - verify after, any try
-     - The capture counts in ``DISCARD_UNSTEADY`` and is not retried. The
-       iteration rolls back at once, as it does after a failed compare, and
-       ends with ``ROLLBACK`` and ``ITER_DONE``. The chain is not skipped.
+An unsteady capture is never compared, and it counts in
+``DISCARD_UNSTEADY``. Before the commit it is discarded like a capture that
+breaks a discard rule, so the next try follows after the hold-off in
+``RETRY[31:16]``, and after the last try the chain is skipped as for any
+verify capture that is still discarded then. After the commit the
+iteration rolls back at once, as it does after a failed compare, without a
+further try, and the chain is not skipped. The interface specification
+gives the tables, status bits and ``ITER_CYCLES`` of each outcome (section
+Engine access rules).
 
 The threshold must pass steady captures of every set of tables that the
 loop runs on, and the spread of ``g_k/X_k`` is largest on the identity tables
@@ -663,19 +654,19 @@ is the residual distortion of the PA, which is concentrated on the signal
 peaks, and the number and height of the peaks in a window of about 4 µs vary
 a lot. The receiver noise at -70 dBFS lies about 17 dB below this floor. The
 margin has to cover the spread, or converged iterations are rolled back at
-random. A margin of 0.05 rolled back 7 of the 16 iterations of the
-closed-loop bench when the window was 2,048 samples.
+random. With a 2,048-sample window, a margin of 0.05 rolls back 7 of the 16
+iterations of the closed-loop bench.
 
 We measured the spread in the NumPy model of the bench
 (``python3 dv/tests/loop_verify.py --spread``). It uses the stimulus and PA
 of the bench, a receiver with the bench's delay, gain, DC and noise, and the
 table generator, alignment, reader and verify sums of the adaptation model.
 The tables come from the float64 solution of the loaded system at a
-``LOADING`` of 2, which is where the refinement of the loaded system
-converges.
-Each chain is adapted from identity tables for three iterations. Each of the
-next four iterations then gives a set of tables that is held for 2,500
-verify captures at random points of the stimulus, each with its own receiver
+``LOADING`` of 2, which is where the refinement converges at that loading.
+The spread has not been measured at the reset loading of 8. Each chain is
+adapted from identity tables for three iterations. Each of the next four
+iterations then gives a set of tables that is held for 2,500 verify
+captures at random points of the stimulus, each with its own receiver
 noise. The ratio ``q = (E_2/X_2) / (E_1/X_1)`` of two captures is the
 quantity that the rule compares with ``1 + VERIFY_MARGIN / 2^16``, and we
 form it from 5,000 disjoint pairs per chain.
@@ -732,7 +723,7 @@ chains, 0.03 % on chains 0 to 2 and 1.42 % on chain 3. Chain 3 spreads more
 because its index shift of 1 sends every sample above half of full-scale
 power to the last table entry, so its floor error is concentrated even more
 on the peaks. Three standard deviations of chain 3 alone need a margin of
-0.861, which the register can now hold. We keep the pooled rule, because a
+0.861, which the 16-bit field can hold. We keep the pooled rule, because a
 margin of 0.861 would keep tables twice as bad on chains 0 to 2 in about
 30 % of the iterations. The rule should be applied again when the verify
 window, the receiver noise or the drive level changes.
@@ -925,7 +916,6 @@ defaults, and only the defaults are simulated and shipped.
        ``sbd_align``, which also sets the number of passes (five at the
        default)
 
-The layout units also use reduced values of parameters that were there
-before, which are ``LANES``, ``COLUMNS``, ``SLOTS`` and ``ENTRY_W`` of
-``sbd_corr_operands`` and the vector length ``N`` of
+The layout units also reduce ``LANES``, ``COLUMNS``, ``SLOTS`` and
+``ENTRY_W`` of ``sbd_corr_operands`` and the vector length ``N`` of
 ``sbd_solver_pass_core``.

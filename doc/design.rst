@@ -185,8 +185,8 @@ defined in the verification plan (section CFR target). Record 0 is the
 record of ``cfr_target``. The cases ``cfr_records_0`` to ``cfr_records_3``
 take eight records each and check every chain of every record against the
 limits in the table below. The PAPR limit is the target less the margin,
-the EVM limit is the worst figure we measured rounded up to 0.01 % (a known
-issue in the README), and the ACLR limit is the -55 dBc we keep for the CFR
+the EVM limit is the worst figure we measured rounded up to 0.01 % (README,
+Known issues), and the ACLR limit is the -55 dBc we keep for the CFR
 output. ``cfr_records_0`` also checks that the model's DAC output in
 ``cfr_target``, which the RTL matches, equals the two stages run alone
 sample for sample, because that is how the other records are measured.
@@ -656,8 +656,8 @@ tables on a data tap), because ``c`` still maps the feedback back onto ``z``.
 The verify capture therefore records the latency-matched actuator input
 ``x`` beside the feedback, once before the commit and once after it, and
 compares the normalised errors ``E = sum |ỹ - x|^2`` and ``X = sum |x|^2`` of
-the aligned feedback ``ỹ``. The commit is rolled back when
-``E_new·X_old > E_old·X_new·(1 + margin)``.
+the aligned feedback ``ỹ`` under the rollback rule of the adaptation
+description (section Decide).
 
 A chain in bypass sends ``x`` itself to the PA, so a verify capture taken in
 bypass would find the same small error for any tables. The select unit
@@ -669,21 +669,16 @@ Steady feedback
 ~~~~~~~~~~~~~~~
 
 The compare assumes that the observation path has one gain through each
-verify capture. A gain step or a dropout inside the capture before the
-commit raises ``E_old``, so worse tables pass, and one after the commit rolls
-good tables back. A wider margin does not help, because it lets worse tables
-through as well. Each verify capture therefore covers 4,096 samples, and the
-correlator checks that the gain stays put across its 16 segments of 256
-samples. For each segment it sums ``g_k = conj(x)·(ỹ - x)`` and
-``X_k = |x|^2`` in the same pass as ``E`` and ``X``, at two cycles a sample, and
-marks the capture unsteady when ``|g_k| > rho·X_k`` for any segment. A small
-unit beside the lane sum (``sbd_corr_steady``) tests each finished segment
-exactly, with one shift-and-add multiplier, while the next segment
-accumulates. The sequencer reads the verdict with ``E`` and ``X``. Before the
-commit an unsteady try is discarded and retried, and after the commit the
-iteration rolls back at once, so a feedback fault can cost an iteration but
-never keeps worse tables. The rule, the threshold and the outcomes are given
-in the adaptation description (section Steadiness).
+verify capture, so the correlator also checks that the gain stays put
+(adaptation description, section Steadiness). A wider margin does not help
+against a gain step, because it lets worse tables through as well. Each
+verify capture covers 4,096 samples, and the correlator sums ``g_k`` and
+``X_k`` over its 16 segments of 256 samples in the same pass as ``E`` and
+``X``, at two cycles a sample. A small unit beside the lane sum
+(``sbd_corr_steady``) tests each finished segment exactly, with one
+shift-and-add multiplier, while the next segment accumulates. The sequencer
+reads the verdict with ``E`` and ``X``, so a feedback fault can cost an
+iteration but never keeps worse tables.
 
 Table and tap ownership
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -709,8 +704,8 @@ the solver. The register block addresses it with the item of the next
 cycle, as it does the capture and accumulator RAMs, so the word is in place
 in the setup phase of the read. The select of one of 24 entries, the shift
 by its exponent and the saturation therefore end in a flop inside the
-solver instead of running on into the register block, where they were the
-solver's longest path before placement. A solve that ends with a pivot
+solver instead of running on into the register block, where they would be
+the solver's longest path before placement. A solve that ends with a pivot
 failure leaves the vector file with partial substitutions, so both ``dc``
 and ``x0`` read as zero until the next solve.
 
