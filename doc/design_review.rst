@@ -223,11 +223,9 @@ names of ``make test``.
        converged tables on that chain were rolled back at random.
      - Data corruption
      - The margin stays below 1 and the spread is narrowed instead, by the
-       4,096-sample window (adaptation description, section Verify margin).
-       The reset margin of 0.578 is three pooled standard deviations. In the
-       model, tables three times worse then pass in none of the pairs on
-       chains 0 to 2 and in 0.10 % on the chain with index shift 1, and
-       unchanged tables on that chain fail in 1.42 %.
+       4,096-sample window. The reset margin is three pooled standard
+       deviations (adaptation description, section Verify margin, which
+       also gives the rates at which worse and unchanged tables pass).
      - ``python3 dv/tests/loop_verify.py --spread`` (the model, every chain
        setting of the bench), ``steady_worse_2x`` and ``steady_worse_3x``
        (software tables 2 and 3 times worse roll back through the compare on
