@@ -159,9 +159,12 @@ with the interrupt monitor bound in, and writes its case folders below
 build holds a file lock. The first suite builds, and the others wait for it
 and then find the binary up to date. ``run.py`` passes its root to the suites
 in ``SBD_TEST_ROOT``, so a coverage run keeps this build and its cases in its
-own tree of links. The calibration run of the capture edges and of the bypass
-edges is shared the same way: the first suite of a test run makes it under a
-lock, and the others read its result.
+own tree of links. The calibration runs of the capture edges, the bypass
+edges and the steadiness cases are shared the same way. The first suite of a
+test run makes each one under a lock, and the others read its result. The
+steadiness calibration is the same two undisturbed iterations for each of
+the eight cases that place a disturbance, so sharing it saves about 500 CPU
+seconds in the coverage build.
 
 When ``ccache`` is installed, every build compiles through it with paths
 taken relative to the tree. A bench is built once per run, so the cache pays
@@ -180,9 +183,10 @@ cases) run one case per suite for the same reason. Every build, suite and
 top-level case writes a line with its CPU and wall time to
 ``build/timing.txt``, and the run ends with the totals and the longest runs.
 
-In a CI run pinned to two cores, ``make test COVERAGE=1`` took 130.5 CPU
-minutes, nearly all of it in the closed-loop simulations, which dominate
-every build step by far:
+Nearly all of the CPU time of ``make test COVERAGE=1`` goes to the
+closed-loop simulations, which outweigh every build step by far. The split
+below comes from a CI run pinned to two cores, which took 130.5 CPU minutes
+without the four ``cfr_records`` suites:
 
 .. list-table::
    :header-rows: 1
@@ -214,37 +218,31 @@ every build step by far:
    * - Unit benches, model checks, CFR figures
      - 2.7
 
-Each of these rows runs every case once. The four ``cfr_records`` suites,
-added after that run, take another 3.7 CPU minutes in an eight-core CI run
-of the present tree, whose test step took 103.5 CPU minutes in all. The
-longest single run is
-``loop_adapt`` (about 11 CPU minutes), so more cores shorten the step until
-about 12 of them.
+Each of these rows runs every case once. The four ``cfr_records`` suites
+take another 3.7 CPU minutes, and the CPU time of the whole test step is in
+the README (Measured results). The longest single run is ``loop_adapt``
+(about 11 CPU minutes), so more cores shorten the step until about 12 of
+them.
 
 ``make test COVERAGE=1`` runs the same cases once each in the coverage build
 and prints both the verdicts and the coverage report, which is what CI runs.
-``make test`` and ``make coverage`` still work alone. The coverage build runs
+``make test`` and ``make coverage`` also work alone. The coverage build runs
 a closed-loop case 1.6 to 2.1 times slower than the plain build. A profile
 puts the extra time in the clocked RTL processes, which carry the branch
-counters, and about 6 % in the evaluation of the cover properties. Leaving
-the testbench models and checkers out of line coverage gave no gain (75.0
-against 74.4 CPU seconds for the steadiness calibration), nor did Verilator's
-``-O3`` (70.1 against 69.4). A build with ``OPT_FAST=-O2`` was stopped after
-11 CPU minutes, so the coverage build keeps the options of the plain one.
+counters, and about 6 % in the evaluation of the cover properties.
 
-What did help is to leave the line counters of the chain datapath (CFR
-search, cancellation and pulse, CORDIC, actuator lanes, history and output)
-out of the closed-loop coverage build only (``dv/coverage_loop.vlt``). The
-top-level cases reach every line of those files on their own, so the report
-is the same, and a closed-loop case runs about 15 to 30 % faster in that
-build (``control_verify_error`` 19.8 and 24.3 against 28.6 and 27.5 CPU
-seconds, alternating runs of the two binaries on a loaded machine). The
-cover points stay in both builds.
-
-The steadiness cases share one calibration run per test run, like the capture
-and bypass edges. It is the same two undisturbed iterations for each of the
-eight cases that place a disturbance, so a test run makes one calibration
-instead of eight and saves about 500 CPU seconds in the coverage build.
+The coverage build keeps the compiler options of the plain one. Leaving the
+testbench models and checkers out of line coverage gains nothing (75.0
+against 74.4 CPU seconds for the steadiness calibration), nor does
+Verilator's ``-O3`` (70.1 against 69.4), and a build with ``OPT_FAST=-O2``
+takes more than 11 CPU minutes. The closed-loop coverage build instead
+leaves out the line counters of the chain datapath (CFR search,
+cancellation and pulse, CORDIC, actuator lanes, history and output) in
+``dv/coverage_loop.vlt``. The top-level cases reach every line of those
+files on their own, so the report is the same, and a closed-loop case runs
+about 15 to 30 % faster in that build (``control_verify_error`` 19.8 and
+24.3 against 28.6 and 27.5 CPU seconds, alternating runs of the two
+binaries on a loaded machine). The cover points stay in both builds.
 
 ``make mutants`` runs one table row per core, the closed-loop rows first
 because they build the largest bench. Each row stops at the first failed
@@ -521,8 +519,8 @@ sample at 8191, which gives an exact count of clipped samples. The second and
 third windows can repeat with a period. The windows count cycles from the first cycle with
 ``rst_n`` high, which is also the value of ``BEAT_COUNT`` in that cycle, and
 a beat computed in cycle ``c`` is on ``tdata`` in cycle ``c + 1``. With the
-default window lengths of zero the receiver output is exactly as before. The
-NumPy twin has none of the windows.
+default window lengths of zero the windows have no effect. The NumPy twin
+has none of the windows.
 
 .. list-table::
    :header-rows: 1
@@ -558,8 +556,8 @@ NumPy twin has none of the windows.
      - 0
      - Repeat period of the rail window in cycles, 0 for once
 
-The corner cases get the other conditions they need from the existing
-controls. The longest loop delay of 255.5 samples is ``+orx_delay=249`` with
+The corner cases get the other conditions they need from the controls
+above. The longest loop delay of 255.5 samples is ``+orx_delay=249`` with
 ``+orx_frac=0.5``, because the two registers add six samples. An all-zero
 capture, a low-level capture and TDD gaps are written into the stimulus
 files of the closed-loop testbench as zero beats, scaled beats and ``tvalid``
