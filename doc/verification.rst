@@ -378,8 +378,8 @@ Loop control cases
 ``dv/tests/loop_control.py`` holds these cases, each run as a suite of its
 own (``loop_`` and the case name, and ``loop_stop_decide`` for
 ``control_stop_decide``), on the closed-loop bench with the receiver noise
-off. They use chain 0 with near-
-identity coefficients whose tables are loaded in both banks. A stop is written
+off. They use chain 0 with near-identity coefficients whose tables are
+loaded in both banks. A stop is written
 at most 18 cycles after its step begins, and the shortest step (decide) lasts
 about 200 cycles, so every stop lands in the step it names. Each case reads
 the current, previous and pending coefficients back and compares the DAC beats
