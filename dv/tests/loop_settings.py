@@ -586,7 +586,7 @@ SOLVE_RUNS = (("plain", (2, 0), None, None, (0, None)),
 # ends the refinement with the step in progress or the next one
 WRAP_START, WRAP_VALUE, WRAP_AT = 6, 1, 10000
 # Extra cycles of the first refinement step, and of an exit by REFINE_THRESHOLD
-# over the same number of steps by REFINE (adaptation description, section Solve)
+# over the same number of steps by REFINE (adaptation description, section Refinement)
 FIRST_STEP_EXTRA = 620
 EXIT_EXTRA = 1280
 

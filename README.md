@@ -39,8 +39,7 @@ interface specification and the adaptation description, and audits of where
 requests meet, found seven faults that let wrong data reach the output or the
 tables in use, and cases of resets in mid-transfer found two that lost an APB
 write or returned a stale memory word. All are mended, each with its case.
-This is not yet release
-1.0: the layout of the block unit by unit is under way, the CFR-added EVM
+This is not yet release 1.0: the layout of the block unit by unit is under way, the CFR-added EVM
 misses its target, and the known issues below list what else is missing or
 below target.
 
@@ -232,10 +231,10 @@ in ps at both corners.
 
 | Issue | Reason |
 |---|---|
-| CFR-added EVM 2.78 % on the worst carrier | Target 2.5 %, judged on the demodulated subcarriers. Over 32 records of the CFR target signal on all four chains, with thresholds 7.43 dB above the input RMS that keep the PAPR of every record at least 0.02 dB under 7.5 dB, the worst carrier reaches 2.774 % (2.788 % over the band), and every record has a carrier above 2.5 %. `cfr_records_*` fail above 2.78 %. Three attempts: a sweep of thresholds, gains, windows and pulse widths, a least-squares pulse for the two carriers, and an EVM budget against a float counterpart of the same cancellation (design description, CFR section, EVM budget; `python3 dv/tests/cases_cfr.py --budget`). The budget puts almost all of the error in the floor of peak cancellation at the threshold: float cancellation with unlimited generators and a pulse kept inside the carriers gives 2.60 % on the worst carrier of the `cfr_target` record, and the search, allocation and arithmetic of the block add 0.003 %² to the squared EVM. So no change of the search or allocation can reach the target. A wider pulse (99.2/114 MHz) still gives 2.53 % on the sweep records at a CFR output ACLR of -46.4 dBc, and only a 99.2/120 MHz pulse reaches 2.46 %, with the CFR output already at -44.5 dBc. `cfr_target_figures` (the 2.5 % target on the `cfr_target` record, 2.595 %) is a known failure. |
-| Verify spread on a chain with index shift 1 | With the 4,096-sample verify window, unchanged tables exceed the reset margin of 0.578 in 0.38 % of verify pairs over all chains and in 1.42 % on the chain with index shift 1, whose three standard deviations need 0.861 (the field now holds it). Tables two times worse pass the verify 2.9 to 4.5 % of the time on the other chains and 12.6 % on that chain (adaptation description, Verify margin; `python3 dv/tests/loop_verify.py --spread`). The spread model runs at a `LOADING` of 2, the reset value before the loading was raised to 8, and has not been run at 8. |
+| CFR-added EVM 2.78 % on the worst carrier | Target 2.5 %, judged on the demodulated subcarriers. Over 32 records of the CFR target signal on all four chains, with thresholds 7.43 dB above the input RMS that keep the PAPR of every record at least 0.02 dB under 7.5 dB, the worst carrier reaches 2.774 % (2.788 % over the band), and every record has a carrier above 2.5 %. `cfr_records_*` fail above 2.78 %. Three attempts: a sweep of thresholds, gains, windows and pulse widths, a least-squares pulse for the two carriers, and an EVM budget against a float counterpart of the same cancellation (design description, section CFR cancellation, EVM budget; `python3 dv/tests/cases_cfr.py --budget`). The budget puts almost all of the error in the floor of peak cancellation at the threshold: float cancellation with unlimited generators and a pulse kept inside the carriers gives 2.60 % on the worst carrier of the `cfr_target` record, and the search, allocation and arithmetic of the block add 0.003 %² to the squared EVM. So no change of the search or allocation can reach the target. A wider pulse (99.2/114 MHz) still gives 2.53 % on the sweep records at a CFR output ACLR of -46.4 dBc, and only a 99.2/120 MHz pulse reaches 2.46 %, with the CFR output already at -44.5 dBc. `cfr_target_figures` (the 2.5 % target on the `cfr_target` record, 2.595 %) is a known failure. |
+| Verify spread on a chain with index shift 1 | With the 4,096-sample verify window, unchanged tables exceed the reset margin of 0.578 in 0.38 % of verify pairs over all chains and in 1.42 % on the chain with index shift 1, whose three standard deviations need 0.861 (the field holds it). Tables two times worse pass the verify 2.9 to 4.5 % of the time on the other chains and 12.6 % on that chain (adaptation description, Verify margin; `python3 dv/tests/loop_verify.py --spread`). The spread model runs at a `LOADING` of 2, the reset value before the loading was raised to 8, and has not been run at 8. |
 | ACLR margin after eight iterations | Chain 2 ends eight iterations at -45.11 dBc in its lower adjacent channel, 0.11 dB inside the target, so a small change of the bench or the loop can make that check of `loop_adapt` fail. After four iterations every chain has at least 1.05 dB of margin. |
-| Loading of the closed-loop control cases | The configure step shared by most closed-loop control cases writes `LOADING` 2, the reset value before it was raised to 8, so those cases run the factor at 2 and the refinement at the reset 8. They judge control outcomes against the model at those settings, but carry the pivot risk of a loading of 2 that the reset value removes. |
+| Loading of the closed-loop control cases | The configure step shared by most closed-loop control cases writes `LOADING` 2, not the reset value of 8, so those cases run the factor at 2 and the refinement at the reset 8. They judge control outcomes against the model at those settings, but carry the pivot risk of a loading of 2 that the reset value removes. |
 | Checks weaker than their figures | `unit_solver` prints the refined error at the reset loadings against the loaded system (-114.3 dB at 1e6) but only checks that refinement does not make it worse. `verify_refined_tables` checks that each rollback is justified and cannot fail on a refinement of the unloaded matrix. `adapt_solution` checks the refinement figure on its last run only. `settings_margin` prints the error ratios of its two runs without checking them again. The `loop_review_worse_*` cases take the capture before the commit to be the same in their two runs, which they check only through the alignment registers and the step times. In the review cases whose capture after the commit is steady the compare itself is not judged, the edge runs place a disturbance 96 samples into the first or last segment only, and the partial solution reads all start at even word indices. The saturation of `DISCARD_UNSTEADY` and a write that meets a count are not tested directly (the counter shares its logic with the other four). Only the closed-loop cases show that the solver's vector is in place in the cycle the correlator starts. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400. On the closed-loop bench 12 steps take 22,301 cycles, which the adaptation description budgets at 22,400 (section Iteration). The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
 | Farrow taps against the model | The taps go through intermediate roundings, and for 205 of the 65,536 values of `mu` one or two taps are one LSB off the nearest Q2.16 value, which the adaptation model holds (adaptation description, Farrow interpolator). The closed-loop checks `*/farrow` and `first/farrow` compare the read taps with the model exactly, so a capture whose fraction lands on one of those values fails them although the block is right. `unit_capture` allows one LSB. |
@@ -243,7 +242,7 @@ in ps at both corners.
 | Layout under the composed budgets | The unit budgets now compose at every boundary, so the layouts made with the earlier budgets of 900 ps on every port no longer show that the block meets its clock, and they are not listed. Before placement 30 of the 60 units miss the composed budgets (table in Layout), 26 of them on paths that cross the unit from port to port, which the shared half-cycle point leaves no time. Those units need budget points derived from the timing of the whole block, or registers at their boundaries, before they can pass layout. A derivation that scales every path across its units, tried on the chain alone, brought three of its failing units to passing but took one delay per bus and so made `cordic` fail by 344.7 ps, and it is not in the flow. Of the 30 units that meet the budgets, 24 are laid out with them (table in Layout) and the others are not laid out yet. A layout of 10,000 to 20,000 cells takes 10 to 60 minutes here and only one runs at a time. Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). |
 | Hold at macro inputs | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout. With the 20 ps hold point at unit ports, `corr_sums`, `cfr_subtract` and `act_lane` miss hold by 11 to 23 ps at macro inputs before placement, and after hold repair the `cfr_subtract` layout (`GENS` 2) still ends at -1.6 ps at the fast corner and `pass_sum` at -0.3 ps at the slow corner. The whole block has not been laid out. |
 | Formal depth | The sequencer bound of 296 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries, the unsteady retry included), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
-| Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block now also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. The `sbd_rsqrt` of the table generator (`IN_W` 44) has no layout unit, so its RTL always stays in place. |
+| Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. The `sbd_rsqrt` of the table generator (`IN_W` 44) has no layout unit, so its RTL always stays in place. |
 | Reset in the timing | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`, and the synchronous reset also reaches the write logic of the register block. Before placement the reset is timed with an ideal driver, because its tree is only built in layout. The worst path of the whole block (+0.5 ps) starts at `rst_n` with the block's 900 ps input delay and no tree delay, so the reset tree of a layout of the whole block has no room, and a unit sees the reset 1,400 ps into the cycle, which `act_output` misses by 1.9 ps before placement on its gated output. |
 | Feedback transient during a verify | The verify checks that the feedback is steady over its 16 segments of 256 samples, so a gain step or dropout inside a verify capture before the commit is discarded and retried, and one after the commit rolls back at once (`loop_steady_*`, `loop_review_*`, `loop_guard_feedback_step`). Unsteady tries count in `DISCARD_UNSTEADY` alone. At the reset `STEADY_RHO` a -1 dB step that leaves fewer than about 105 samples of the window at the other gain is not caught, and a -1 dB step 96 samples into the first or last segment reads as steady (`loop_review_step_1db_*`). Strongly compressed tables also read as unsteady, so a chain started from poor tables can be skipped before the commit unless software raises or clears `STEADY_RHO` (adaptation description, Steadiness). |
 | Capture held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the capture of its chain back until the point passes (about 6.5 s), and in continuous mode the other chains wait meanwhile. A stop ends this wait, the hold-off between tries and the wait of generate for such a commit at once (`loop_guard_commit_wait`, `loop_edge_stop_holdoff`, `loop_guard_commit_stop`). |
