@@ -7,7 +7,7 @@ RTL_MACRO_F := rtl/sbd_asap7.f
 MACRO_MODELS = $(wildcard dv/macros/*.v)
 RTL_SOURCES  = $(filter %.v,$(shell cat $(RTL_F)))
 
-.PHONY: all lint elab test synth synth-full pnr pnr-unit pnr-sta mutants clean
+.PHONY: all lint elab test synth synth-keep synth-full budgets pnr pnr-unit pnr-sta mutants clean
 
 all: lint elab test
 
@@ -47,6 +47,16 @@ synth:
 	set -o pipefail; SBD_TOP=$(SYN_TOP) SBD_NETLIST=$(SYN_RESULTS)/1_2_yosys.v $(SYN_STA_ENV) \
 	  sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/sta.txt
 	grep -q "^worst slack max" $(SYN_DIR)/sta.txt
+
+# One module with every layout unit below it kept, as the whole block has
+# them, to derive port budgets from a smaller netlist
+SYN_KEEP_DIR = $(BUILD)/syn/$(SYN_TOP)_keep
+
+synth-keep:
+	mkdir -p $(SYN_KEEP_DIR)
+	rm -f $(SYN_KEEP_DIR)/results/asap7/$(SYN_TOP)/base/1_1_yosys_canonicalize.rtlil
+	$(MAKE) -j1 -C $(SYN_KEEP_DIR) $(ORFS_ARGS) SBD_TOP=$(SYN_TOP) SBD_STAGE=synth \
+	  $(SYN_KEEP) results/asap7/$(SYN_TOP)/base/1_2_yosys.v
 
 # Whole block, bottom up: the chain and the engine once each with the recipe
 # above, the top with both as black boxes, then the three netlists joined and
@@ -104,6 +114,12 @@ $(SYN_FULL_DIR)/sta.txt: $(SYN_FULL_DIR)/sbd_dpd.v syn/sta_full.tcl syn/constrai
 	  sta -no_init -exit syn/sta_full.tcl | tee $@.part
 	grep -q "^worst slack max" $@.part
 	mv $@.part $@
+
+# Port budgets of the layout units from the whole-block netlist, for the
+# units listed in syn/budget_units.txt and their neighbours
+budgets: $(SYN_FULL_DIR)/sbd_dpd.v syn/budgets.py syn/budgets.tcl syn/budget_units.txt
+	python3 syn/budgets.py --top sbd_dpd --netlist $< --libs "$(SYN_WC_LIBS)" \
+	  --output syn/budgets.txt --report $(SYN_FULL_DIR)/budget_report.txt --points $(SYN_FULL_DIR)/budget_points.txt
 
 # Layout, one unit after the other. A unit is a top module and its parameter
 # overrides, and each stays below about 40,000 cells. A module past that size

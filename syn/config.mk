@@ -8,6 +8,7 @@ export VERILOG_INCLUDE_DIRS = $(SBD_ROOT)/rtl
 export VERILOG_DEFINES     = -DSBD_ASAP7_MACROS
 export VERILOG_TOP_PARAMS  = $(SBD_PARAMS)
 export SDC_FILE            = $(SBD_ROOT)/syn/constraint.sdc
+export SBD_BUDGETS         = $(SBD_ROOT)/syn/budgets.txt
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc

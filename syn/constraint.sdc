@@ -122,6 +122,52 @@ set boundary_min 20
 input_budget  $unit_inputs  $boundary_max $boundary_min
 output_budget $unit_outputs [expr {$clk_period - $boundary_max}] [expr {-$boundary_min}]
 
+# Derived unit budgets
+# syn/budgets.txt moves the setup point of some boundary bits off the half
+# cycle, from the timing of the whole block. Its rows replace the max delays
+# set above, and the hold points stay. Layout times a copy of this file, so
+# there the table is found through SBD_BUDGETS.
+if {[info exists ::env(SBD_BUDGETS)]} {
+  set budget_table $::env(SBD_BUDGETS)
+} else {
+  set budget_table [file join [file dirname [file normalize [info script]]] budgets.txt]
+}
+set budget_ports [dict create]
+foreach port $unit_inputs {
+  dict set budget_ports "input [get_name $port]" $port
+}
+foreach port $unit_outputs {
+  dict set budget_ports "output [get_name $port]" $port
+}
+set budget_groups [dict create]
+if {[file exists $budget_table]} {
+  set channel [open $budget_table]
+  while {[gets $channel line] >= 0} {
+    lassign $line module bus first last direction delay
+    if {$module ne $design} {
+      continue
+    }
+    if {$first eq "-"} {
+      set names [list $bus]
+    } else {
+      set names {}
+      for {set bit $first} {$bit <= $last} {incr bit} {
+        lappend names "$bus\[$bit\]"
+      }
+    }
+    foreach name $names {
+      if {[dict exists $budget_ports "$direction $name"]} {
+        dict lappend budget_groups "$direction $delay" [dict get $budget_ports "$direction $name"]
+      }
+    }
+  }
+  close $channel
+}
+dict for {group ports} $budget_groups {
+  lassign $group direction delay
+  set_${direction}_delay -clock clk -max $delay {*}$reference $ports
+}
+
 # Reset
 # The reset enters the block within the block budget and then crosses the
 # die to every unit through a buffer tree of its own, for which we keep
