@@ -117,8 +117,9 @@ $(SYN_FULL_DIR)/sta.txt: $(SYN_FULL_DIR)/sbd_dpd.v syn/sta_full.tcl syn/constrai
 
 # Port budgets of the layout units from the whole-block netlist, for the
 # units listed in syn/budget_units.txt and their neighbours
-budgets: $(SYN_FULL_DIR)/sbd_dpd.v syn/budgets.py syn/budgets.tcl syn/budget_units.txt
-	python3 syn/budgets.py --top sbd_dpd --netlist $< --libs "$(SYN_WC_LIBS)" \
+budgets:
+	test -f $(SYN_FULL_DIR)/sbd_dpd.v || { echo "no whole-block netlist, run make synth-full first"; exit 1; }
+	python3 syn/budgets.py --top sbd_dpd --netlist $(SYN_FULL_DIR)/sbd_dpd.v --libs "$(SYN_WC_LIBS)" \
 	  --output syn/budgets.txt --report $(SYN_FULL_DIR)/budget_report.txt --points $(SYN_FULL_DIR)/budget_points.txt
 
 # Layout, one unit after the other. A unit is a top module and its parameter
