@@ -126,7 +126,7 @@ OpenROAD flow and run outside CI.
 | Adaptation engine alone, same run, with the unit budgets at its ports | no negative slack | setup -1,145.9 ps at the slow corner and -551.3 ps at the fast corner (from the engine register address `access_addr` through the sequencer to its `shadow_drop` output, port to port), hold +5.9 and +4.5 ps, 1,201,537 cells, 174,595 um2 with 72 macros | `make synth-full` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells, with the earlier budgets of 900 ps on every port; not run again | `make synth SYN_TOP=sbd_solver` |
 | Layout units before placement | no negative setup or hold slack at either corner | 30 of 60 units pass (table in Layout). 21 min for all 60 with three units side by side and a layout and a whole-block synthesis running beside them, 3.5 min to time the netlists again after an SDC change | `make -j3 pnr-check` |
-| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative setup or hold slack at either corner | 24 units laid out with the composed budgets at the present RTL, 22 pass (table in Layout); `cfr_subtract` ends at -1.6 ps of hold at the fast corner and `pass_sum` at -0.3 ps at the slow corner after hold repair; 30 units miss the budgets before placement and the other 6 that meet them are not laid out yet | `make pnr` |
+| Layout unit by unit at 327.68 MHz | routed, no DRC, no negative setup or hold slack at either corner | 30 units laid out with the composed budgets at the present RTL, 28 pass (table in Layout); `cfr_subtract` ends at -1.6 ps of hold at the fast corner and `pass_sum` at -0.3 ps at the slow corner after hold repair; 30 units miss the budgets before placement, and `solver_update`, which meets them, is not laid out | `make pnr` |
 | Gate-level reset from X | every control output known | pass at the present RTL with synthesized netlists of the top level, register block, actuator and sequencer (no routed register block or sequencer exists under the present budgets) | `make gates` |
 | Top-level case with a routed unit netlist in place of its RTL | bit-exact | 13 of the units laid out with the present budgets at full size pass their case one at a time with their routed netlist (`act_history`, `cfr_alloc`, `cfr_alpha`, `chain_input`, `corr_steady`, `corr_z_term`, `divider`, `ram_sp`, `refine_ctrl`, `solver_load`, `tablegen_clamp`, `tablegen_norm`, `tablegen_terms`); the others were not run. The synthesized register block at the present RTL passes `dir_registers`, `dir_register_walk`, `dir_apb_in_reset` and `dir_apb_held_reset` (`make gates-top-synth GATES_TOP_UNIT=regs`) | `make gates-top` |
 
@@ -226,6 +226,7 @@ in ps at both corners.
 | `corr_lane` | `sbd_corr_lane` | full | 22,978 | 0 | 3,089 | 0 | 0 | +685.0 | +11.5 | +1,130.3 | +12.6 | pass |
 | `corr_basis` | `sbd_corr_basis` | full | 29,740 | 0 | 3,932 | 0 | 0 | +818.9 | +10.7 | +1,177.0 | +14.3 | pass |
 | `reader` | `sbd_reader` | full | 30,798 | 0 | 3,760 | 0 | 0 | +33.9 | +39.0 | +819.1 | +25.9 | pass |
+| `cfr_gen` | `sbd_cfr_gen` | full | 26,001 | 0 | 3,167 | 0 | 0 | +1,037.5 | +81.2 | +1,313.3 | +37.6 | pass |
 
 ## Known issues
 
