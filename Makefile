@@ -7,7 +7,7 @@ RTL_MACRO_F := rtl/sbd_asap7.f
 MACRO_MODELS = $(wildcard dv/macros/*.v)
 RTL_SOURCES  = $(filter %.v,$(shell cat $(RTL_F)))
 
-.PHONY: all lint elab test synth synth-full pnr pnr-unit pnr-sta mutants clean
+.PHONY: all lint elab test synth synth-full budget-check pnr pnr-unit pnr-sta mutants clean
 
 all: lint elab test
 
@@ -65,6 +65,14 @@ SYN_KEEP       = SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/hierarchy.tcl \
 synth-full: $(SYN_UNITS:%=$(BUILD)/syn/%/sta.txt) $(SYN_FULL_DIR)/sta.txt
 	python3 syn/synth_summary.py --syn-dir $(BUILD)/syn --full-dir $(SYN_FULL_DIR) --top sbd_dpd \
 	  --units "$(SYN_UNITS)" --macros "$(SYN_MACROS)"
+
+# Port budgets of the layout units, checked at every net bit that joins two
+# units in the whole block
+BUDGET_SDC ?= syn/constraint.sdc
+
+budget-check:
+	python3 syn/check_budgets.py --sdc $(BUDGET_SDC) --work $(BUILD)/budget_check \
+	  --libs "$(SYN_WC_LIBS)" --sources "$(RTL_SOURCES)" $(foreach unit,$(PNR_ALL),'$(PNR_UNIT.$(unit))')
 
 # ORFS tracks the RTL sources and the SDC but neither the include files nor
 # the flow settings, so its first result is removed to make it start again.
