@@ -89,6 +89,7 @@ below target.
 | `make pnr` | Layout of the units listed in the Makefile, one after the other, and a summary of their reports |
 | `make pnr-unit UNIT=regs PNR_STEP=synth`, `make pnr-sta UNIT=regs` | Synthesis of one layout unit, then setup and hold of its netlist at both corners before placement, with the worst slack of each kind of path (port to port, port to flop, flop to port, reset) |
 | `make -j3 pnr-check` | The same two steps for every unit of `PNR_UNITS`, three units at a time, and one table of cells, worst slack and worst kind of path per unit. It fails if any unit misses or has no report. A unit is synthesized again only when the RTL, `syn/config.mk` or the clock period changes, so after a change of the SDC or the budget table the netlists are only timed again |
+| `make budget-check` | Reads the port delays that the SDC sets on every layout unit and checks every unit-to-unit net bit of the block: the output delay of the driver and the input delay of each receiver add up to at least the cycle, and the hold points meet. Block ports must get the block budget and the reset the reset budget (what CI runs) |
 | `make gates` | Gate-level reset check from X in Icarus, with the routed register block and sequencer where their layouts have finished and their synthesized netlists otherwise |
 | `make gates-top GATES_TOP_UNIT=regs` | The case chosen for one layout unit in `dv/gates/gates.mk`, run with the unit's routed netlist in place of its RTL |
 | `make gates-layouts` | The same for every unit found in `PNR_DIR`, with a verdict per unit and a count |
@@ -146,7 +147,10 @@ A module past about 40,000 cells is laid out at a reduced size or through
 its sub-modules (Makefile, comment above `PNR_UNIT`). The containers (top,
 chain, actuator, CFR search and cancellation, capture, alignment,
 correlator, solver, table generator and engine) hold only instances and
-wires, so every cell of the block lies in one of the units.
+wires, except the solver's matrix RAM (`sbd_ram_1r1w`), which sits in the
+solver container outside every unit, and `sqrt_rom`, which is laid out alone
+but sits inside `tablegen_terms` in the block. `make budget-check` names both
+and does not check their nets.
 
 Before placement (`make -j3 pnr-check`), 30 of the 60 units meet these
 budgets at both corners: `act_history`, `align_sums`, `align_taps`,
