@@ -566,6 +566,20 @@ top-level and closed-loop case.
        to the cycle before the point (at the point for the nearest one).
        ``ACT_STATUS`` stays at its reset value after the point's name comes
        round again in the beat count after the reset
+   * - ``reset_commit_random_71`` to ``reset_commit_random_73``
+     - three seeds of random software commits on every chain in traffic with
+       TDD gaps, with the bound assertions on. Each chain gets points in the
+       past (some of them 2^31 or more ahead), in the beat of the write, in
+       the first beat that can take them, one to four beats ahead and 20 to
+       300 beats ahead, with new tables written into the shadow bank before
+       each. A reset of 1 to 4 cycles comes in the cycle after the write, the
+       cycle before the point, at the point, in the cycle after the swap or 12
+       to 35 cycles after it, or not at all, and other chains have commits
+       pending across the same resets. ``ACT_STATUS`` around each point and
+       after each reset, ``LATE_COMMIT`` and its clear, and the table write and
+       ``COMMIT`` refused while a far point waits are expected from the
+       interface specification. The DAC output of every chain is matched with
+       the actuator reference of the swaps that took place before each reset
    * - ``dir_irq_sources``
      - each of the 16 datapath status bits raised by its own event (a dropped
        peak, residual samples, a late commit, a saturated beat), first masked,
