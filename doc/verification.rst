@@ -1879,3 +1879,8 @@ boundary, so units that pass are evidence for the assembled block. The whole
 block is timed as one netlist before placement by ``make synth-full`` with
 the block's own port budgets and every layout unit kept as a module of its
 own, which covers every path between units as the layouts will join them.
+``make budget-check`` reads the port delays that the SDC sets on every
+layout unit and checks, for every unit-to-unit net bit of the block, that the
+driver's output delay and each receiver's input delay add up to at least the
+cycle and that the hold points meet. It also checks the block and reset
+budgets, and fails on any SDC line it cannot read. CI runs it.

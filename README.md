@@ -129,7 +129,7 @@ OpenROAD flow and run outside CI.
 | Layout units before placement | no negative setup or hold slack at either corner | 30 of 60 units pass (table in Layout). 21 min for all 60 with three units side by side and a layout and a whole-block synthesis running beside them, 3.5 min to time the netlists again after an SDC change | `make -j3 pnr-check` |
 | Layout unit by unit at 327.68 MHz | routed, no DRC, no negative setup or hold slack at either corner | 30 units laid out with the composed budgets at the present RTL, 28 pass (table in Layout); `cfr_subtract` ends at -1.6 ps of hold at the fast corner and `pass_sum` at -0.3 ps at the slow corner after hold repair; 30 units miss the budgets before placement, and `solver_update`, which meets them, is not laid out | `make pnr` |
 | Gate-level reset from X | every control output known | pass at the present RTL with synthesized netlists of the top level, register block, actuator and sequencer (no routed register block or sequencer exists under the present budgets) | `make gates` |
-| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 13 of the units laid out with the present budgets at full size pass their case one at a time with their routed netlist (`act_history`, `cfr_alloc`, `cfr_alpha`, `chain_input`, `corr_steady`, `corr_z_term`, `divider`, `ram_sp`, `refine_ctrl`, `solver_load`, `tablegen_clamp`, `tablegen_norm`, `tablegen_terms`); the others were not run. The synthesized register block at the present RTL passes `dir_registers`, `dir_register_walk`, `dir_apb_in_reset` and `dir_apb_held_reset` (`make gates-top-synth GATES_TOP_UNIT=regs`) | `make gates-top` |
+| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 14 of the units laid out with the present budgets at full size pass their case one at a time with their routed netlist (`act_history`, `cfr_alloc`, `cfr_alpha`, `chain_input`, `corr_steady`, `corr_z_term`, `divider`, `pass_scale`, `ram_sp`, `refine_ctrl`, `solver_load`, `tablegen_clamp`, `tablegen_norm`, `tablegen_terms`). The run for `align_taps` fails because its case (`adapt_tap_sets`) changes the unit's outputs only 3 times, too few to count as running it; the others were not run. The synthesized register block at the present RTL passes `dir_registers`, `dir_register_walk`, `dir_apb_in_reset` and `dir_apb_held_reset` (`make gates-top-synth GATES_TOP_UNIT=regs`) | `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
 A unit port that is also a port of the block keeps the block's budget of
@@ -244,7 +244,7 @@ in ps at both corners.
 | Refinement step of 1,886 cycles | The plan allows about 1,400. On the closed-loop bench 12 steps take 22,301 cycles, which the adaptation description budgets at 22,400 (section Iteration). The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
 | Farrow taps against the model | The taps go through intermediate roundings, and for 205 of the 65,536 values of `mu` one or two taps are one LSB off the nearest Q2.16 value, which the adaptation model holds (adaptation description, Farrow interpolator). The closed-loop checks `*/farrow` and `first/farrow` compare the read taps with the model exactly, so a capture whose fraction lands on one of those values fails them although the block is right. `unit_capture` allows one LSB. |
 | Read-busy flops without reset | The two flops of `sbd_engine_regs` that delay `busy` for the refusal of a `MEM_DATA` read have no reset, because the first cycle of a reset must still show an engine that was busy before it. They are known from the third reset cycle on, so after a power-on reset of fewer than three cycles a `MEM_DATA` read set up in the first cycle after it can answer an unknown `pslverr`. Every bench resets for at least three cycles. |
-| Layout under the composed budgets | The unit budgets now compose at every boundary, so the layouts made with the earlier budgets of 900 ps on every port no longer show that the block meets its clock, and they are not listed. Before placement 30 of the 60 units miss the composed budgets (table in Layout), 26 of them on paths that cross the unit from port to port, which the shared half-cycle point leaves no time. Those units need budget points derived from the timing of the whole block, or registers at their boundaries, before they can pass layout. A derivation that scales every path across its units, tried on the chain alone, brought three of its failing units to passing but took one delay per bus and so made `cordic` fail by 344.7 ps, and it is not in the flow. Of the 30 units that meet the budgets, 24 are laid out with them (table in Layout) and the others are not laid out yet. A layout of 10,000 to 20,000 cells takes 10 to 60 minutes here and only one runs at a time. Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). |
+| Layout under the composed budgets | Target: every unit laid out with no negative setup or hold slack at both corners. Unit budgets compose at every boundary (`make budget-check`), but before placement 30 of the 60 units miss the half-cycle point (table in Layout, `make pnr-check`), 26 of them on paths that cross the unit from port to port, which the shared point leaves no time. Two attempts: the half-cycle points, and points derived from the whole-block timing for the units that miss them (`make budgets`, moved units in `syn/budget_units.txt`, each boundary of a moved unit at the middle between arrival and required time). The derived table of the present netlist puts 26,423 of 41,061 boundary net bits at derived points, but it does not compose at 68 net bits (for example sequencer event outputs into the register block, and `row_shift` from `solver_load` to `solver_update`), because one module carries one delay per port bit for all its instances, up to 670 ps apart (`cfr_subtract`), and nets that meet logic outside the units keep the half cycle. So no table is committed, the flow uses the half-cycle points, and the units that miss them were neither re-timed nor laid out under derived points. Of the 30 units that meet the half-cycle points, 29 are laid out and 28 pass (table in Layout); `solver_update` is not laid out. The whole block before placement, with every unit kept as a module, has +0.5 ps of setup slack at the slow corner, so wires between the units have no margin. A layout of 10,000 to 30,000 cells takes 10 to 60 minutes here and only one runs at a time. Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). |
 | Hold at macro inputs | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout. With the 20 ps hold point at unit ports, `corr_sums`, `cfr_subtract` and `act_lane` miss hold by 11 to 23 ps at macro inputs before placement, and after hold repair the `cfr_subtract` layout (`GENS` 2) still ends at -1.6 ps at the fast corner and `pass_sum` at -0.3 ps at the slow corner. The whole block has not been laid out. |
 | Formal depth | The sequencer bound of 296 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries, the unsteady retry included), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. The `sbd_rsqrt` of the table generator (`IN_W` 44) has no layout unit, so its RTL always stays in place. |
