@@ -126,7 +126,8 @@ output_budget $unit_outputs [expr {$clk_period - $boundary_max}] [expr {-$bounda
 # syn/budgets.txt moves the setup point of some boundary bits off the half
 # cycle, from the timing of the whole block. Its rows replace the max delays
 # set above, and the hold points stay. Layout times a copy of this file, so
-# there the table is found through SBD_BUDGETS.
+# there the table is found through SBD_BUDGETS. Without the table every
+# unit port stays at the half cycle.
 if {[info exists ::env(SBD_BUDGETS)]} {
   set budget_table $::env(SBD_BUDGETS)
 } else {
