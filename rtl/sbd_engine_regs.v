@@ -397,18 +397,11 @@ module sbd_engine_regs (
 
   wire mem_step = (wr_en | rd_en) && access_reg == R_MEM_DATA;
 
-  // We address word 0 of memory 0 while rst_n is low, because a read set up
-  // in the first cycle after reset, or held through the reset, takes the
-  // word that the RAM read in the last reset cycle.
   always @* begin
     item_next = item_reg;
     part_next = part_reg;
     sel_next  = mem_sel_reg;
-    if (!rst_n) begin
-      item_next = {ITEM_W{1'b0}};
-      part_next = {WPART_W{1'b0}};
-      sel_next  = {SEL_W{1'b0}};
-    end else if (write_reg == R_MEM_ADDR) begin
+    if (write_reg == R_MEM_ADDR) begin
       sel_next = write_sel;
       case (write_sel)
         `SBD_MEM_Z, `SBD_MEM_Y: begin
@@ -512,15 +505,20 @@ module sbd_engine_regs (
 
   // Engine busy in the cycle before the setup phase, when the RAMs are read
   // for it. We refuse the read if the engine was busy then, because the port
-  // was not read for it and still holds an older word. We keep both out of
-  // reset, because the first cycle of a reset still shows an engine that was
-  // busy before it, and a read just after a one-cycle reset is refused then.
+  // was not read for it and still holds an older word. Both flops reset to
+  // busy: the RAM read in a reset cycle is not trusted, so a read set up in
+  // the last reset cycle or in the first cycle after reset is refused.
   reg busy_delay_reg;
   reg read_busy_reg;
 
   always @(posedge clk) begin
-    busy_delay_reg <= busy;
-    read_busy_reg  <= busy_delay_reg;
+    if (!rst_n) begin
+      busy_delay_reg <= 1'b1;
+      read_busy_reg  <= 1'b1;
+    end else begin
+      busy_delay_reg <= busy;
+      read_busy_reg  <= busy_delay_reg;
+    end
   end
 
   reg rule_err;
