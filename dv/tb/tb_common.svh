@@ -4,6 +4,7 @@
   localparam int LANES = 3;
   localparam int BEAT_W = 96;
   localparam int INIT_RESET = 3;
+  localparam int MAX_INIT_RESET = 16;
   localparam int POLL_INTERVAL = 16;
   localparam int MAX_REPORT = 10;
   localparam realtime HALF_PERIOD = 1.526ns;
@@ -97,7 +98,7 @@
   int                 offset;
   int                 poll_start = -1;
   int                 poll_next;
-  int                 reset_begin = -INIT_RESET;
+  int                 reset_begin;
   int                 reset_end;
   int                 dump_until;
   logic  [CHAINS-1:0] dump_chains;
@@ -493,17 +494,22 @@
 
   // Reset before cycle 0, with random transmit beats offered. A command in
   // cycle 0 has its setup phase in the last reset cycle.
+  // Power-on reset of INIT_RESET cycles, or of +init_reset=N cycles
   task automatic initial_reset();
+    int length = INIT_RESET;
+    if ($value$plusargs("init_reset=%d", length) && (length < 1 || length > MAX_INIT_RESET))
+      fail_now($sformatf("power-on reset of %0d cycles", length));
+    reset_begin = -length;
     rst_n = 1'b0;
-    for (int i = 0; i < INIT_RESET; i++) begin
+    for (int i = 0; i < length; i++) begin
       @(posedge clk);
       #DRIVE_SKEW;
       s_axis_tx_tvalid = CHAINS'($urandom);
       s_axis_tx_tdata  = {12{$urandom}};
-      if (i == INIT_RESET - 1 && next_access() == 0) drive_apb(commands[next_command], 1'b0);
+      if (i == length - 1 && next_access() == 0) drive_apb(commands[next_command], 1'b0);
       else drive_idle_apb();
       @(negedge clk);
-      check_reset_outputs(i - INIT_RESET);
+      check_reset_outputs(i - length);
     end
   endtask
 

@@ -102,7 +102,7 @@ module tb_top;
   // Watchdog
   initial begin
     wait (cycles > 0);
-    repeat (INIT_RESET + cycles + WATCHDOG_MARGIN) @(posedge clk);
+    repeat (MAX_INIT_RESET + cycles + WATCHDOG_MARGIN) @(posedge clk);
     fail_now("watchdog expired");
   end
 
