@@ -731,16 +731,12 @@ Reads after reset
 ~~~~~~~~~~~~~~~~~
 
 The RAM behind a ``MEM_DATA`` read is read one cycle ahead, so a read set up
-in the first cycle after reset, or held through the reset, takes the word
-that the RAM read in the last reset cycle. While ``rst_n`` is low the register
-block therefore addresses word 0 of memory 0, which is where ``MEM_ADDR``
-points after reset. Otherwise a one-cycle reset would leave the RAM read at
-the address from before the reset, and the first read would return that word.
-
-The two flops that delay ``busy`` for the refusal of a read have no reset.
-The first cycle of a reset still shows the sequencer state from before it,
-so when a one-cycle reset cuts an iteration, the RAM is not read in that
-cycle and the read just after it must be refused, as in the first idle cycle
-after an iteration. A read set up in the first cycle after a reset of two
-cycles or more returns word 0, because the engine is idle in the last reset
-cycle.
+in the first cycle after reset, or held through the reset, would take the
+word that the RAM read in the last reset cycle. In reset the sequencer may
+still show an iteration from before it, and at power-up its state is
+unknown, so that word cannot be trusted. The two flops that delay ``busy``
+for the refusal therefore reset to busy, and every read of memories 0, 1, 2,
+5 or 6 set up in the last reset cycle or in the first cycle after it is
+refused, whatever the length of the reset. From the second cycle after reset
+the RAM has been read for the register block in a cycle in which the engine
+was idle, at the address that ``MEM_ADDR`` holds after reset.

@@ -627,10 +627,13 @@ pending waits for that swap before it writes the shadow bank.
 
 A read of memories 0, 1, 2, 5 or 6 is also refused when the engine is busy
 in the cycle before its setup phase, so one whose setup phase falls in the
-first idle cycle after an iteration is refused. The first cycle of a reset
-counts as busy when the engine was busy in the cycle before it, so after a
-one-cycle reset that cuts an iteration, a read set up in the first cycle
-after the reset or held through it is refused as well.
+first idle cycle after an iteration is refused. The RAMs are not read for
+the register block in reset, so such a read is refused as well when its setup
+phase is in a reset cycle or in the first cycle after reset, and when it is
+held through a reset. This holds for a reset of any length. A read of these
+memories set up in the second cycle after reset or later, with the engine
+idle, returns the word.
+
 Only accepted ``MEM_DATA`` accesses step the address. A stop request is
 ignored during initialise. A stop written while the engine is idle is
 accepted and has no effect: the stop pending bit stays clear, no status or

@@ -165,7 +165,7 @@ by its start and end ports.
 
 | Unit | Cells | Setup WC | Hold | Worst path |
 |---|---|---|---|---|
-| `engine_regs` | 7,367 | -1,022.5 | +18.2 | port to port (`setup_addr` to `rdata`) |
+| `engine_regs` | 7,481 | -1,004.7 | +18.5 | port to port (`setup_addr` to `rdata`) |
 | `pass_core` | 31,116 | -773.5 | +7.8 | port to port (`row_shift` to `z_shift`), port to flop -39.8 |
 | `stream` | 1,254 | -667.8 | +26.4 | port to port (`limit` to `ram_en`) |
 | `solver_vec` | 16,331 | -652.5 | +26.9 | port to port (`block` to `result_exp`) |
@@ -243,7 +243,6 @@ in ps at both corners.
 | Checks weaker than their figures | `unit_solver` prints the refined error at the reset loadings against the loaded system (-114.3 dB at 1e6) but only checks that refinement does not make it worse. `verify_refined_tables` checks that each rollback is justified and cannot fail on a refinement of the unloaded matrix. `adapt_solution` checks the refinement figure on its last run only. `settings_margin` prints the error ratios of its two runs without checking them again. The `loop_review_worse_*` cases take the capture before the commit to be the same in their two runs, which they check only through the alignment registers and the step times. In the review cases whose capture after the commit is steady the compare itself is not judged, the edge runs place a disturbance 96 samples into the first or last segment only, and the partial solution reads all start at even word indices. The saturation of `DISCARD_UNSTEADY` and a write that meets a count are not tested directly (the counter shares its logic with the other four). Only the closed-loop cases show that the solver's vector is in place in the cycle the correlator starts. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400. On the closed-loop bench 12 steps take 22,301 cycles, which the adaptation description budgets at 22,400 (section Iteration). The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
 | Farrow taps against the model | The taps go through intermediate roundings, and for 205 of the 65,536 values of `mu` one or two taps are one LSB off the nearest Q2.16 value, which the adaptation model holds (adaptation description, Farrow interpolator). The closed-loop checks `*/farrow` and `first/farrow` compare the read taps with the model exactly, so a capture whose fraction lands on one of those values fails them although the block is right. `unit_capture` allows one LSB. |
-| Read-busy flops without reset | The two flops of `sbd_engine_regs` that delay `busy` for the refusal of a `MEM_DATA` read have no reset, because the first cycle of a reset must still show an engine that was busy before it. They are known from the third reset cycle on, so after a power-on reset of fewer than three cycles a `MEM_DATA` read set up in the first cycle after it can answer an unknown `pslverr`. Every bench resets for at least three cycles. |
 | Layout under the composed budgets | Target: every unit laid out with no negative setup or hold slack at both corners. Unit budgets compose at every boundary (`make budget-check`), but before placement 30 of the 60 units miss the half-cycle point (table in Layout, `make pnr-check`), 26 of them on paths that cross the unit from port to port, which the shared point leaves no time. Two attempts: the half-cycle points, and points derived from the whole-block timing for the units that miss them (`make budgets`, moved units in `syn/budget_units.txt`, each boundary of a moved unit at the middle between arrival and required time). The derived table of the present netlist puts 26,423 of 41,061 boundary net bits at derived points, but it does not compose at 68 net bits (for example sequencer event outputs into the register block, and `row_shift` from `solver_load` to `solver_update`), because one module carries one delay per port bit for all its instances, up to 670 ps apart (`cfr_subtract`), and nets that meet logic outside the units keep the half cycle. So no table is committed, the flow uses the half-cycle points, and the units that miss them were neither re-timed nor laid out under derived points. Of the 30 units that meet the half-cycle points, 29 are laid out and 28 pass (table in Layout); `solver_update` is not laid out. The whole block before placement, with every unit kept as a module, has +0.5 ps of setup slack at the slow corner, so wires between the units have no margin. A layout of 10,000 to 30,000 cells takes 10 to 60 minutes here and only one runs at a time. Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). |
 | Hold at macro inputs | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout. With the 20 ps hold point at unit ports, `corr_sums`, `cfr_subtract` and `act_lane` miss hold by 11 to 23 ps at macro inputs before placement, and after hold repair the `cfr_subtract` layout (`GENS` 2) still ends at -1.6 ps at the fast corner and `pass_sum` at -0.3 ps at the slow corner. The whole block has not been laid out. |
 | Formal depth | The sequencer bound of 296 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries, the unsteady retry included), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
