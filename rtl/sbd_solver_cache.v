@@ -90,22 +90,23 @@ module sbd_solver_cache #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      op_valid <= 1'b0;
+      op_valid        <= 1'b0;
+      op_cache_wr_reg <= 1'b0;
     end else begin
-      op_valid <= issue_valid;
+      op_valid        <= issue_valid;
+      op_cache_wr_reg <= issue_cache_wr && issue_valid;
     end
   end
 
   always @(posedge clk) begin
-    op_a_sel_reg    <= issue_a_sel;
-    op_b_sel_reg    <= issue_b_sel;
-    op_conj         <= issue_conj;
-    op_negate       <= issue_negate;
-    op_first        <= issue_first;
-    op_last         <= issue_last;
-    op_cache_wr_reg <= issue_cache_wr && issue_valid;
-    op_index        <= issue_index;
-    op_tag          <= issue_tag;
+    op_a_sel_reg <= issue_a_sel;
+    op_b_sel_reg <= issue_b_sel;
+    op_conj      <= issue_conj;
+    op_negate    <= issue_negate;
+    op_first     <= issue_first;
+    op_last      <= issue_last;
+    op_index     <= issue_index;
+    op_tag       <= issue_tag;
   end
 
   // Operands
