@@ -204,7 +204,9 @@ module sbd_solver_update #(
   wire signed [COEF_W+2:0] new_q = {{3{old_q[COEF_W-1]}}, old_q} + {step_q[STEP_W-1], step_q};
 
   always @(posedge clk) begin
-    if (upd_valid_reg[3]) begin
+    if (!rst_n) begin
+      coef_pending <= {(N * 2 * COEF_W) {1'b0}};
+    end else if (upd_valid_reg[3]) begin
       coef_pending[upd_index*2*COEF_W+:2*COEF_W] <= {clamp_coef(new_q), clamp_coef(new_i)};
     end
   end
