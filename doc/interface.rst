@@ -521,7 +521,8 @@ solve.
 A ``y`` item holds its 84 bits in bits ``[83:0]``, and bits 84 to 95 read as
 zero. After reset the current and previous coefficients of every chain are
 the identity postdistorter: item 0 reads 1.0 (I part 16384) and every other
-part is zero.
+part is zero. The pending coefficients and the solver solution read as zero
+after reset, until the first solve.
 
 The engine replaces the current and previous coefficients of a chain as
 whole vectors, one cycle after it requests the swap of commit (the pending

@@ -5,12 +5,13 @@
 # a netlist with black boxes, so we stop it after Yosys, and a unit with black
 # boxes is synthesized flat because the hierarchy pass needs the area of every
 # module it keeps.
-GATES_SYN_UNITS           = top glue regs actuator sequencer cordic
+GATES_SYN_UNITS           = top glue regs engine_regs actuator sequencer cordic
 GATES_MODULE.top          = sbd_dpd
 GATES_BLACKBOXES.top      = sbd_chain sbd_engine
 GATES_MODULE.glue         = sbd_dpd
 GATES_BLACKBOXES.glue     = sbd_chain sbd_engine sbd_regs
 GATES_MODULE.regs         = sbd_regs
+GATES_MODULE.engine_regs  = sbd_engine_regs
 GATES_MODULE.actuator     = sbd_actuator
 GATES_BLACKBOXES.actuator = sbd_act_lane
 GATES_MODULE.sequencer    = sbd_sequencer
