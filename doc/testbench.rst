@@ -144,6 +144,33 @@ zero in every cycle, because its cases never start the engine. In reset
 from the model. ``tb_top`` reports up to ten mismatches and fails at the end of
 the run, and ``tb_loop`` stops at the first one because its runs are long.
 
+Reset from X
+~~~~~~~~~~~~
+
+Verilator starts every flop at a random 0 or 1, so it never shows an
+unknown. ``dv/tb/tb_reset_x.v`` is therefore written in plain Verilog and
+runs in Icarus, where every flop and RAM word of the RTL in ``rtl/sbd.f``
+starts at X. It has no macros and no checkers. ``rst_n`` is low from time
+zero for ``+reset_cycles=N`` rising edges, so a one-cycle reset is a single
+edge after power-up. The stream inputs are X in reset and idle after it,
+and the APB inputs other than ``psel`` and ``penable`` are X outside a
+transfer. One ``MEM_DATA`` read has its setup phase in cycle ``+setup=S``,
+counted from 0 in the first cycle after reset, and one set up before the
+last reset cycle is held through the reset. The bench compares ``pready``,
+``pslverr`` and ``prdata`` with ``===`` where the read completes, reads
+``MEM_ADDR`` next, and then requires every control output to be 0 or 1 in
+each of the next 100 cycles. It prints one ``PASS`` or ``FAIL`` line, with
+the expected and observed values of the first mismatch.
+
+``dv/tests/reset_x.py`` compiles the bench once with ``iverilog -g2005``
+into ``build/reset_x`` and runs seven scenarios, resets of one and two
+cycles with the read set up in the last reset cycle and in the first and
+second cycles after reset, and the read held from the first cycle of the
+two-cycle reset. It is the suite ``reset_from_x`` and takes about 10
+seconds. Note that Icarus takes the ``else`` branch of an ``if`` whose
+condition is X, so an unknown that passes through such a branch can reach
+an output as a known value.
+
 Builds
 ~~~~~~
 

@@ -6,9 +6,10 @@ datapath (``dv/model/sbd_model.py``) and one of the adaptation engine
 (``dv/model/sbd_adapt_model.py``), both written from the specification by
 people who did not read the RTL. The SystemVerilog testbench
 (``dv/tb/tb_top.sv``) plays a case folder into ``sbd_dpd`` and compares every
-output cycle, every APB response and ``irq`` with the model. Every test starts
-from random initial state with assertions on, and the bound checkers in
-``dv/checkers`` run in every top-level test. ``make test`` runs all of it.
+output cycle, every APB response and ``irq`` with the model. Every Verilator
+test starts from random initial state with assertions on, and the bound
+checkers in ``dv/checkers`` run in every top-level Verilator test.
+``make test`` runs all of it.
 
 Checkers
 --------
@@ -531,6 +532,14 @@ top-level and closed-loop case.
        answer ``pslverr`` after the wait state, and a late ``COMMIT`` shows
        in ``ACT_STATUS`` in the next transfer and in ``LATE_COMMIT`` three
        cycles later. Every register is read after each transfer
+   * - ``reset_from_x``
+     - the RTL in Icarus from X, with a ``MEM_DATA`` read around a power-on
+       reset of one or two cycles, set up in the last reset cycle, in the
+       first or second cycle after reset, or held through the reset from its
+       first cycle. Only the read set up in the second cycle after reset is
+       accepted and steps ``MEM_ADDR`` to 1. Every other one answers
+       ``pslverr`` with zero data and leaves ``MEM_ADDR`` at 0. Every control
+       output is then 0 or 1 in each of the next 100 cycles
    * - ``reset_after_late_commit``
      - a late ``COMMIT`` followed by a one-cycle reset one, two or three
        cycles later, or a two-cycle reset in the next cycle, on every chain in

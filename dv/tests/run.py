@@ -321,6 +321,7 @@ SUITES = {
     "adapt_checks": [sys.executable, "dv/tests/loop_cases.py"],
     "loop_irq": [sys.executable, "dv/tests/loop_irq.py"],
     "loop_reset": [sys.executable, "dv/tests/loop_reset.py"],
+    "reset_from_x": [sys.executable, "dv/tests/reset_x.py"],
     "loop_access": [sys.executable, "dv/tests/loop_access.py", "--only", "engine_access_rules"],
     "loop_refused_read": [sys.executable, "dv/tests/loop_access.py", "--only",
                           "engine_refused_read"],

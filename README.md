@@ -79,7 +79,7 @@ below target.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both shipped builds |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
-| `make test` | Model checks, unit testbenches, top-level cases, closed-loop cases and the target measurements, with the CPU time of each run at the end |
+| `make test` | Model checks, unit testbenches, top-level cases, closed-loop cases, the RTL reset check from X in Icarus and the target measurements, with the CPU time of each run at the end |
 | `make test COVERAGE=1` | The same runs, each once, in the coverage build, with the verdicts and the coverage report of `make coverage` (what CI runs) |
 | `make coverage` | Line, branch and cover-point coverage of the RTL over the top-level cases, the unit testbenches and the `loop_*` suites of `make test` |
 | `make formal` | SymbiYosys proofs (actuator bank selection, CFR search and allocation, sequencer bound and ownership) |
@@ -94,7 +94,8 @@ below target.
 | `make gates-top GATES_TOP_UNIT=regs` | The case chosen for one layout unit in `dv/gates/gates.mk`, run with the unit's routed netlist in place of its RTL |
 | `make gates-layouts` | The same for every unit found in `PNR_DIR`, with a verdict per unit and a count |
 
-CI runs `.ci/run`, which installs the Python packages and `ccache`, then
+CI runs `.ci/run`, which installs the Python packages, and `ccache` and
+Icarus Verilog when they are missing, then
 calls `make lint`, `make elab`, `make -j formal`, `make mutants` and
 `make test COVERAGE=1`, and prints the time of each. The test target prints
 its closing count last. `JOBS` (test and coverage) and `MUTANT_JOBS` default
