@@ -96,7 +96,7 @@ below target.
 
 CI runs `.ci/run`, which installs the Python packages, and `ccache` and
 Icarus Verilog when they are missing, then
-calls `make lint`, `make elab`, `make -j formal`, `make mutants` and
+calls `make lint`, `make elab`, `make budget-check`, `make -j formal`, `make mutants` and
 `make test COVERAGE=1`, and prints the time of each. The test target prints
 its closing count last. `JOBS` (test and coverage) and `MUTANT_JOBS` default
 to the number of cores. Synthesis, layout and the gate-level checks need the
