@@ -67,11 +67,20 @@ GATES_CELLS    = $(wildcard $(GATES_CELL_DIR)/*RVT*.v) $(GATES_CELL_DIR)/empty.v
 
 GATES_BENCH    = $(or $(GATES_BENCH.$(CHECK)),tb_gates_$(CHECK))
 
-.PHONY: gates gates-check gates-top gates-top-synth gates-layouts
+.PHONY: gates gates-check gates-reset-x gates-top gates-top-synth gates-layouts
 
 gates:
 	status=0; for check in $(GATES_CHECKS); do \
-	  $(MAKE) --no-print-directory gates-check CHECK=$$check || status=1; done; exit $$status
+	  $(MAKE) --no-print-directory gates-check CHECK=$$check || status=1; done; \
+	  $(MAKE) --no-print-directory gates-reset-x || status=1; exit $$status
+
+# The RTL reset check from X of make test, with the netlist of the engine
+# registers, which refuse MEM_DATA reads around a reset
+GATES_RESET_X_UNITS = engine_regs
+
+gates-reset-x:
+	python3 dv/tests/reset_x.py --build $(GATES_DIR)/reset_x --cells $(GATES_CELLS) \
+	  --netlist $(foreach unit,$(GATES_RESET_X_UNITS),$(GATES_MODULE.$(unit))=$(call unit_netlist,$(unit)))
 
 gates-check:
 	test -n "$(GATES_NETLISTS.$(CHECK))" || { echo "FAIL $(CHECK): no such check"; exit 1; }

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """MEM_DATA reads around a power-on reset from X, the whole RTL in Icarus."""
+import argparse
 import os
 import shutil
 import subprocess
@@ -24,17 +25,23 @@ SCENARIOS = [
 ]
 
 
-def sources():
+def sources(netlists, cells):
+    """The RTL of rtl/sbd.f, with each module given a netlist left out."""
     with open(os.path.join(ROOT, "rtl", "sbd.f")) as handle:
         listed = [line.strip() for line in handle if line.strip() and not line.startswith("#")]
-    return [BENCH] + [path for path in listed if not path.startswith("+")]
+    replaced = {f"rtl/{module}.v" for module in netlists}
+    rtl = [path for path in listed if not path.startswith("+") and path not in replaced]
+    missing = [path for path in replaced if path not in listed]
+    if missing:
+        raise SystemExit(f"FAIL no RTL file {missing[0]} to replace")
+    return [BENCH] + rtl + list(netlists.values()) + cells
 
 
-def compile_bench():
+def compile_bench(files):
     """Error text of the compile, or None when it built."""
     os.makedirs(BUILD, exist_ok=True)
     command = ["iverilog", "-g2005", "-I", "rtl", "-s", "tb_reset_x", "-o",
-               os.path.join(BUILD, "sim.vvp")] + sources()
+               os.path.join(BUILD, "sim.vvp")] + files
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
@@ -79,14 +86,30 @@ def simulate(name, reset_cycles, setup):
 
 
 def main():
+    global BUILD
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", nargs="+", default=[], metavar="MODULE=FILE",
+                        help="gate-level netlists in place of the RTL of these modules")
+    parser.add_argument("--cells", nargs="+", default=[], help="cell models of the netlists")
+    parser.add_argument("--build", help="build folder instead of build/reset_x")
+    args = parser.parse_args()
+    netlists = dict(item.split("=", 1) for item in args.netlist)
+    for path in list(netlists.values()) + args.cells:
+        if not os.path.isfile(path):
+            print(f"FAIL missing file {path}")
+            print(f"0 passed, {len(SCENARIOS)} failed")
+            return 1
+    if args.build:
+        BUILD = os.path.abspath(args.build)
+
     missing = [tool for tool in ("iverilog", "vvp") if not shutil.which(tool)]
     if missing:
         print(f"FAIL missing tool: {', '.join(missing)}")
         print(f"0 passed, {len(SCENARIOS)} failed")
         return 1
-    error = compile_bench()
+    error = compile_bench(sources(netlists, args.cells))
     if error:
-        print(f"FAIL {error} (build/reset_x/compile.log)")
+        print(f"FAIL {error} ({os.path.relpath(BUILD, ROOT)}/compile.log)")
         print(f"0 passed, {len(SCENARIOS)} failed")
         return 1
 
