@@ -262,7 +262,10 @@ module sbd_xcorr #(
   wire new_best = (scan_lag_reg == LAG_FIRST) || (scan_value_reg > best_reg);
 
   always @(posedge clk) begin
-    if (clear) begin
+    if (!rst_n) begin
+      prev_reg <= {ACC_W{1'b0}};
+      best_next_reg <= {ACC_W{1'b0}};
+    end else if (clear) begin
       sum_low_reg <= {SUM_LO_W{1'b0}};
       sum_high_reg <= {SUM_HI_W{1'b0}};
       next_pending_reg <= 1'b0;
