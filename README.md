@@ -170,7 +170,7 @@ by its start and end ports.
 | `pass_core` | 31,116 | -773.5 | +7.8 | port to port (`row_shift` to `z_shift`), port to flop -39.8 |
 | `stream` | 1,254 | -667.8 | +26.4 | port to port (`limit` to `ram_en`) |
 | `solver_vec` | 16,331 | -652.5 | +26.9 | port to port (`block` to `result_exp`) |
-| `solver_cache` | 16,400 | -611.3 | +5.9 | port to port (`recip_shift` to `mac_a_i`) |
+| `solver_cache` | 16,219 | -649.8 | +5.9 | port to port (`recip_shift` to `mac_a_q`) |
 | `regs` | 15,898 | -589.4 | +26.9 | port to port (`commit_pending` to `pulse_wr_en`), port to flop -0.6 |
 | `sequencer` | 6,826 | -582.0 | +19.0 | port to port (`acc_rd_data` to `shadow_drop`) |
 | `coef_store` | 27,098 | -574.4 | +40.2 | port to port (`mem_index` to `mem_rd_data`) |
