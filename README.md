@@ -218,7 +218,7 @@ in ps at both corners.
 | `tablegen_terms` | `sbd_tablegen_terms` | full | 11,685 | 0 | 1,413 | 0 | 0 | +1,117.9 | +45.4 | +1,346.2 | +28.5 | pass |
 | `solver_mac` | `sbd_solver_mac` | full | 12,273 | 0 | 1,560 | 0 | 0 | +1,235.2 | +8.9 | +1,417.1 | +9.5 | pass |
 | `capture_rules` | `sbd_capture_rules` | full | 12,849 | 0 | 1,569 | 0 | 0 | +406.3 | +13.0 | +1,013.5 | +14.6 | pass |
-| `xcorr` | `sbd_xcorr` | `MACS` 4 | 15,650 | 0 | 1,953 | 0 | 0 | +65.8 | +27.2 | +852.1 | +21.0 | pass |
+| `xcorr` | `sbd_xcorr` | `MACS` 4 | 16,383 | 0 | 2,027 | 0 | 0 | +81.8 | +28.6 | +863.2 | +22.4 | pass |
 | `corr_tree` | `sbd_corr_tree` | full | 16,435 | 0 | 1,987 | 0 | 0 | +403.9 | +61.2 | +964.7 | +35.7 | pass |
 | `pass_sum` | `sbd_solver_pass_sum` | full | 16,216 | 0 | 2,178 | 0 | 0 | +445.0 | -0.3 | +1,014.2 | +7.2 | FAIL |
 | `cfr_peak` | `sbd_cfr_peak` | full | 16,312 | 0 | 2,134 | 0 | 0 | +55.1 | +39.6 | +842.0 | +25.6 | pass |
@@ -253,5 +253,7 @@ in ps at both corners.
 | Capture held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the capture of its chain back until the point passes (about 6.5 s), and in continuous mode the other chains wait meanwhile. A stop ends this wait, the hold-off between tries and the wait of generate for such a commit at once (`loop_guard_commit_wait`, `loop_edge_stop_holdoff`, `loop_guard_commit_stop`). |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 1,454 beats. |
 | Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. The check does not see the options that the coverage wrapper adds, so a coverage build left from an older wrapper can be reused. |
+| Register read set up in a one-cycle reset | A transfer whose setup phase is in the last reset cycle takes its read data in that cycle, so after a reset of one cycle it returns the value that the register held before the reset, unknown at power-up (interface specification, APB). `pready` and `pslverr` are known, and `MEM_DATA` reads of the RAMs are refused there. |
+| Edge peak of the delay search | The neighbours of a peak at lag -1 or 257 are the last values that the correlator scanned, which may come from an earlier stream (they reset to zero). Such an alignment fails as specified, but whether its fraction division runs, and so the cycle of the failure, can depend on that earlier stream by 16 cycles. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
 | CFR figures from the model output | `cfr_target_figures` measures the model's DAC output, which `cfr_target` shows equal to the RTL's DAC bus in every cycle of the same record. `cfr_records_0` shows that output equal, sample for sample, to the two CFR stages of the model run alone, and the other 31 records are measured that way. The RTL output itself is not dumped for the figures. |
