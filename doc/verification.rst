@@ -279,6 +279,14 @@ adaptation model and each a suite of ``make test``:
    * - ``unit_capture``
      - buffers, discard reasons, delay search, fraction, fit, gains just
        above and below the bound of the gain check, reader
+   * - ``unit_capture_edges``
+     - a peak at lag -1, and one at lag 257 with every lag a new best, each
+       captured after a power-on reset of one cycle under six seeds of the
+       random initial values, and again after a passing alignment and a
+       second reset of one cycle. The alignment must fail and publish
+       nothing, and every run must give the same results, reader pairs and
+       cycle of the failure. A check that the seeds give different buffer
+       contents after the reset comes first
    * - ``unit_correlator``
      - exact sums for two lane rotations, product modes, and the verify sums
        with the steadiness verdict, with the threshold one step either side
@@ -291,7 +299,8 @@ adaptation model and each a suite of ``make test``:
        and only required to be no worse than that of the first solve. The
        refinement step length is the known failing check ``step_budget``
 
-``unit_capture_edges`` is described with the capture window edges below.
+The capture rules and delays of ``unit_capture_edges`` are described with
+the capture window edges below.
 
 ``unit_capture`` checks the Farrow taps within one LSB of the model. The
 bound of 0.5018 LSB against the exact Lagrange values (adaptation

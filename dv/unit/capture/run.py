@@ -4,6 +4,7 @@ import fcntl
 import os
 import subprocess
 import sys
+import zlib
 
 import numpy as np
 
@@ -25,6 +26,9 @@ RATIO = 24
 # Alignment run ahead of an expected failure, to show what the failure keeps
 PASSING_SEED = 7
 PASSING_DELAY = 100.4
+# Initial value seeds of the peaks at the ends of the search after a short reset
+EDGE_RESET_SEEDS = (3, 17, 256, 4099, 65537, 90001)
+EDGE_PEAK_SEED = 11
 
 RTL = ["sbd_ram_sp.v", "sbd_divider.v", "sbd_stream.v", "sbd_farrow.v", "sbd_reader.v",
        "sbd_xcorr.v", "sbd_align.v", "sbd_capture_rules.v", "sbd_capture_ctrl.v", "sbd_capture.v"]
@@ -146,7 +150,10 @@ def s16(v):
 
 # Simulation
 
-def simulate(name, commands):
+def simulate(name, commands, seed=None, reset_cycles=None):
+    if seed is None:
+        seed = zlib.crc32(name.encode()) % 100000 + 1
+    options = [] if reset_cycles is None else [f"+reset_cycles={reset_cycles}"]
     cmd_path = os.path.join(BUILD, f"{name}.cmd")
     out_path = os.path.join(BUILD, f"{name}.out")
     with open(cmd_path, "w") as f:
@@ -154,7 +161,7 @@ def simulate(name, commands):
     with open(os.path.join(BUILD, f"{name}.log"), "w") as log:
         rc = subprocess.call([os.path.join(BENCH, "obj", "Vtb_sbd_capture"), f"+cmd={cmd_path}",
                               f"+out={out_path}", "+verilator+rand+reset+2",
-                              f"+verilator+seed+{abs(hash(name)) % 100000 + 1}"],
+                              f"+verilator+seed+{seed}"] + options,
                              stdout=log, stderr=subprocess.STDOUT, timeout=600)
     logtext = open(os.path.join(BUILD, f"{name}.log")).read()
     check(f"{name}/sim", rc == 0 and "Assertion failed" not in logtext and "%Error" not in logtext,
@@ -228,7 +235,7 @@ def alignment_case(name, rng, delay, gain, dc, noise, verify=False, dump=False):
     out = simulate(name, commands)
 
     caps = [f for f in out if f[0] == "cap"]
-    check(f"{name}/kept", len(caps) >= 1 and caps[0][1:] == ["0", "0"], str(caps[:1]))
+    check(f"{name}/kept", len(caps) >= 1 and caps[0][1:3] == ["0", "0"], str(caps[:1]))
     if dump:
         zw, yw = expected_words(zi, zq, yi, yq, BEATS)
         mem = {(int(f[1]), int(f[2])): int(f[3], 16) for f in out if f[0] == "mem"}
@@ -393,8 +400,103 @@ def delay_edge_case(name, rng, delay, model_fails, peak_passes=None):
               f"{kept['mu']} {kept['h']}")
 
 
+def rising_peak_pair():
+    """A constant envelope of z and a feedback envelope that only grows after
+    sample 2,047, so every lag of the search is a new best and the peak is at 257."""
+    rng = np.random.default_rng(EDGE_PEAK_SEED)
+    zi = rng.choice([-11314, 11314], SAMPLES).astype(np.int64)
+    zq = rng.choice([-11314, 11314], SAMPLES).astype(np.int64)
+    k = np.arange(SAMPLES) - 2047
+    yi = np.where(k < 0, 64, np.round(8000 * np.sqrt(np.clip(k + 1, 1, 258) / 258)))
+    return zi, zq, yi.astype(np.int64), np.zeros(SAMPLES, np.int64)
+
+
+def reset_start_case(name):
+    """Buffer words read right after a reset of one cycle, which must differ
+    from seed to seed for the seeds to mean anything."""
+    starts = set()
+    for seed in EDGE_RESET_SEEDS:
+        out = simulate(f"{name}_{seed}", ["dump 1"], seed=seed, reset_cycles=1)
+        starts.add(tuple(f[3] for f in out if f[0] == "mem"))
+    check(f"{name}/seeds_differ", len(starts) == len(EDGE_RESET_SEEDS), f"{len(starts)} starts")
+
+
+def edge_reset_case(name, lag):
+    """A peak at one end of the search, right after a reset of one cycle.
+
+    The runs differ only in their initial values, or in an earlier passing
+    alignment before the reset, so every result and the cycle of the
+    failure must be the same in all of them.
+    """
+    if lag == -1:
+        pair = make_pair(np.random.default_rng(EDGE_PEAK_SEED), -1.0, 0.9, (0, 0), 2.0)
+    else:
+        pair = rising_peak_pair()
+    zi, zq, yi, yq = pair
+    stim = os.path.join(BUILD, f"{name}.stim")
+    write_stim(stim, *pair, BEATS)
+    before = make_pair(np.random.default_rng(PASSING_SEED), PASSING_DELAY, 0.9, (0, 0), 2.0)
+    before_stim = os.path.join(BUILD, f"{name}_before.stim")
+    write_stim(before_stim, *before, BEATS)
+
+    # The stimulus must fail on the end of the search alone
+    R = model.xcorr(*model.envelopes(model.cplx(zi, zq), model.cplx(yi, yq)))
+    d_star, _, _, _, fail = model.peak_and_fraction(R, RATIO)
+    peak_fail = 16 * 259 * int(max(R)) < RATIO * int(sum(R))
+    check(f"{name}/model_peak", d_star == lag and fail and not peak_fail,
+          f"peak at lag {d_star}, fails {fail}, peak test fails {peak_fail}")
+    if lag == 257:
+        check(f"{name}/model_rising", all(np.diff(R) > 0), "not every lag a new best")
+    R_before = model.xcorr(*model.envelopes(model.cplx(*before[:2]), model.cplx(*before[2:])))
+    _, _, d_before, mu_before, fail_before = model.peak_and_fraction(R_before, RATIO)
+    check(f"{name}/model_before", not fail_before)
+
+    # Nothing published since the reset, so the reader gives y~ of zero
+    zero = dict(d=(0, 0), w=(0, 0), s=0)
+    y1i, y1q = interpolate(yi, yq, 0, [0, 0, 0, 0])
+    pairs = 64
+    alone = [f"cap {BEATS} 8193 0 {stim}", f"align 0 {RATIO}", f"read 8 {pairs} 100"]
+    runs = {}
+    after = [f"cap {BEATS} 8193 0 {before_stim}", f"align 0 {RATIO}", "reset 1"] + alone
+    for variant, commands, captures in (("alone", alone, 1), ("after", after, 2)):
+        for seed in EDGE_RESET_SEEDS:
+            run = f"{name}_{variant}_{seed}"
+            out = simulate(run, commands, seed=seed, reset_cycles=1)
+            caps = [i for i, f in enumerate(out) if f[0] == "cap"]
+            aligns = [parse_align(f) for f in out if f[0] == "align"]
+            if len(caps) != captures or len(aligns) != captures:
+                check(f"{run}/results", False, f"{len(caps)} captures, {len(aligns)} alignments")
+                continue
+            if variant == "after":
+                first = aligns[0]
+                check(f"{run}/passing_before", first["fail"] == 0
+                      and (first["d_int"], first["mu"]) == (d_before, mu_before),
+                      f"fail {first['fail']}, D_int {first['d_int']} mu {first['mu']}")
+            tail = out[caps[-1]:]
+            runs[run] = tail
+            res = aligns[-1]
+            check(f"{run}/kept", tail[0][1:3] == ["0", "0"], str(tail[0]))
+            check(f"{run}/fail", res["fail"] == 1)
+            check(f"{run}/nothing_published",
+                  (res["d_int"], res["mu"], res["h"], res["g"], res["d"], res["w"], res["s"])
+                  == (0, 0, [0] * 4, (0, 0), (0, 0), (0, 0), 0),
+                  f"D_int {res['d_int']} mu {res['mu']} h {res['h']} G {res['g']} "
+                  f"d {res['d']} W {res['w']} S {res['s']}")
+            check_pairs(run, tail, 8, pairs, zi, zq, y1i, y1q, zero)
+
+    # Every run alike, down to the cycle of each line
+    check(f"{name}/all_runs", len(runs) == 2 * len(EDGE_RESET_SEEDS), f"{len(runs)} runs")
+    reference = next(iter(runs), None)
+    for run, lines in runs.items():
+        diff = next(((a, b) for a, b in zip(runs[reference] + [[]], lines + [[]]) if a != b),
+                    None)
+        check(f"{run}/same_as_{reference}", diff is None,
+              diff and f"{' '.join(diff[1])} against {' '.join(diff[0])}")
+
+
 def edge_cases(rng):
-    """Capture rules at the first and last beat and sample, and delays at the ends of the search."""
+    """Capture rules at the first and last beat and sample, and delays and peaks at the
+    ends of the search."""
     last = SAMPLES - 1
     discard_case("tdd_first_beat", rng, BEATS, 20, 0, tx_off=(0,))
     discard_case("tdd_last_beat", rng, BEATS, 20, 0, tx_off=(BEATS - 1,))
@@ -415,6 +517,9 @@ def edge_cases(rng):
     delay_edge_case("delay255_half", rng, 255.5, False)
     # The peak test passes at lag 256 and the fraction takes D_int to 256
     delay_edge_case("delay256_3", rng, 256.3, True, peak_passes=True)
+    reset_start_case("reset_start")
+    edge_reset_case("reset_peak_lag_minus1", -1)
+    edge_reset_case("reset_peak_lag257", 257)
 
 
 def main():

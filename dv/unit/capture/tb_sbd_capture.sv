@@ -70,12 +70,25 @@ module tb_sbd_capture;
 
   integer cmd_fd;
   integer out_fd;
+  integer reset_cycles;
+  integer since_reset = 0;
   integer stim_fd;
   string  cmd_path;
   string  out_path;
 
   task automatic wait_cycles(input integer n);
     repeat (n) @(posedge clk);
+  endtask
+
+  // Cycles since the last reset release
+  always @(posedge clk) since_reset <= rst_n ? since_reset + 1 : 0;
+
+  task automatic do_reset(input integer n);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(n);
+    rst_n <= 1'b1;
+    wait_cycles(3);
   endtask
 
   // Capture of n beats from a stimulus file: tx_valid obs_valid tx obs per line
@@ -107,7 +120,7 @@ module tb_sbd_capture;
     s_obs_data  <= $urandom;
     @(negedge clk);
     while (!cap_done) @(negedge clk);
-    $fdisplay(out_fd, "cap %0d %0d", cap_discard, cap_reason);
+    $fdisplay(out_fd, "cap %0d %0d %0d", cap_discard, cap_reason, since_reset);
     while (busy) @(negedge clk);
   endtask
 
@@ -144,8 +157,8 @@ module tb_sbd_capture;
       @(negedge clk);
       cycles++;
     end
-    $fdisplay(out_fd, "align %0d %0d %0d %018h %09h %09h %09h %0d %0d", align_fail, delay_int,
-              delay_frac, farrow_coef, gain, dc, recip, recip_shift, cycles);
+    $fdisplay(out_fd, "align %0d %0d %0d %018h %09h %09h %09h %0d %0d %0d", align_fail, delay_int,
+              delay_frac, farrow_coef, gain, dc, recip, recip_shift, cycles, since_reset);
     while (busy) @(negedge clk);
   endtask
 
@@ -192,11 +205,12 @@ module tb_sbd_capture;
     integer c;
     if (!$value$plusargs("cmd=%s", cmd_path)) $fatal(1, "+cmd= missing");
     if (!$value$plusargs("out=%s", out_path)) $fatal(1, "+out= missing");
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 5;
     cmd_fd = $fopen(cmd_path, "r");
     out_fd = $fopen(out_path, "w");
     s_tx_data = $urandom;
     s_obs_data = $urandom;
-    wait_cycles(5);
+    wait_cycles(reset_cycles);
     rst_n <= 1'b1;
     wait_cycles(3);
     while ($fscanf(
@@ -222,11 +236,8 @@ module tb_sbd_capture;
           do_read(a, b, c);
         end
         "reset": begin
-          @(posedge clk);
-          rst_n <= 1'b0;
-          wait_cycles(3);
-          rst_n <= 1'b1;
-          @(posedge clk);
+          void'($fscanf(cmd_fd, "%d", a));
+          do_reset(a);
         end
         default: $fatal(1, "unknown command %s", op);
       endcase
