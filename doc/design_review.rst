@@ -262,11 +262,32 @@ names of ``make test``.
        word 0 of memory 0. After a one-cycle reset that cut an iteration, it
        returned an older word without ``pslverr``.
      - Data corruption
-     - While ``rst_n`` is low, the engine registers address word 0 of memory
-       0. The first reset cycle counts as busy when the engine was busy
-       before it (interface specification, Engine access rules), so the two
-       flops that delay ``busy`` for the refusal rule have no reset.
+     - A read of memories 0, 1, 2, 5 or 6 set up in the last reset cycle or
+       in the first cycle after reset, or held through a reset, is refused
+       (interface specification, Engine access rules).
      - ``loop_boundary_mem_reset``, ``loop_boundary_mem_reset_busy``.
+   * - From power-up with every flop unknown, a ``MEM_DATA`` read set up in
+       the last cycle of a one- or two-cycle reset, or in the first cycle
+       after a one-cycle reset, completed with an unknown ``pslverr`` and
+       ``prdata``, because the two flops that delay ``busy`` for the refusal
+       had no reset.
+     - Data corruption
+     - Both flops reset to busy, which gives the rule of the row above for a
+       reset of any length.
+     - ``reset_from_x`` (RTL in Icarus from X, and with the synthesized
+       engine registers in ``make gates``), MEMRESET_CASES.
+   * - Flops without reset that a reset did not clear: after a reset the
+       pending coefficients (memory 5 of ``MEM_DATA``) returned the vector
+       from before it, or unknown values after power-up, and the neighbours of an edge peak in the delay search
+       decided from their power-up value whether the fraction division ran,
+       which moved the failure of the alignment by 16 cycles.
+     - Data corruption
+     - The pending coefficients, the two neighbour flops of the peak tracker
+       and the write enable of the solver's row cache reset. Every other
+       flop without reset is used only under a valid or state flop that
+       resets, or is written before it is read.
+     - ``unit_capture_edges`` (peaks at lags -1 and 257 after a one-cycle
+       reset), PENDING_CASES.
    * - The PAPR, EVM and CFR output ACLR of the CFR target shared one
        verdict, so the known EVM miss hid a missed PAPR or ACLR. The
        thresholds were set on one record, and on other records the PAPR
