@@ -260,13 +260,20 @@ names of ``make test``.
        held through it, or set up in the last cycle of a two-cycle reset
        returned the word at the address from before the reset instead of
        word 0 of memory 0. After a one-cycle reset that cut an iteration, it
-       returned an older word without ``pslverr``.
+       returned an older word without ``pslverr``. After a power-on reset of
+       one or two cycles, a read set up in the first cycle after it could
+       answer an unknown ``pslverr``, because the two flops that delay
+       ``busy`` for the refusal rule had no reset.
      - Data corruption
-     - While ``rst_n`` is low, the engine registers address word 0 of memory
-       0. The first reset cycle counts as busy when the engine was busy
-       before it (interface specification, Engine access rules), so the two
-       flops that delay ``busy`` for the refusal rule have no reset.
-     - ``loop_boundary_mem_reset``, ``loop_boundary_mem_reset_busy``.
+     - A read of memories 0, 1, 2, 5 or 6 is refused when its setup phase is
+       in a reset cycle or in the first cycle after reset, and when it is held
+       through a reset, because the RAMs are not read for the register block
+       in reset (interface specification, Engine access rules). The two flops
+       reset to busy.
+     - ``loop_boundary_mem_reset``, ``loop_boundary_mem_reset_busy``,
+       ``loop_boundary_mem_reset_cut``, ``dir_mem_mid_reset``,
+       ``dir_mem_power_on1_cycle0_1`` to ``dir_mem_power_on2_cycle2_3`` and
+       ``dir_apb_held_reset``.
    * - The PAPR, EVM and CFR output ACLR of the CFR target shared one
        verdict, so the known EVM miss hid a missed PAPR or ACLR. The
        thresholds were set on one record, and on other records the PAPR

@@ -31,7 +31,9 @@ Case folder
      - Contents
    * - ``meta.txt``
      - both
-     - ``cycles N``, and for ``tb_loop`` also ``watchdog N``, the cycle at which the run is abandoned
+     - ``cycles N``, and for ``tb_loop`` also ``watchdog N``, the cycle at which the run is abandoned.
+       A ``tb_top`` case may add ``init_reset N``, which ``run.py`` passes as ``+init_reset=N``
+       for a power-on reset of ``N`` cycles (1 to 16, 3 without it)
    * - ``cmds.txt``
      - both
      - commands, one a line, in the order they run

@@ -515,9 +515,10 @@ top-level and closed-loop case.
        of ``IRQ_ENABLE``, ``CFR_THR1``, ``SETTLE``, ``GAIN_LIMIT``,
        ``SEQ_CTRL``, ``TBL_SLOPE``, ``PULSE_DATA``, ``COMMIT``, ``MEM_DATA``
        and ``MEM_ADDR`` take effect in the second cycle after reset. A partial
-       write, a write to ``ID`` and an unmapped read are refused. Reads return
-       the value of the first cycle after reset (``BEAT_COUNT`` zero), and
-       ``pready`` is low in every held cycle and high at completion
+       write, a write to ``ID``, an unmapped read and the ``MEM_DATA`` read
+       are refused, and ``MEM_ADDR`` stays 0 after the read. The other reads
+       return the value of the first cycle after reset (``BEAT_COUNT`` zero),
+       and ``pready`` is low in every held cycle and high at completion
    * - ``dir_apb_held_sweep_1`` to ``dir_apb_held_sweep_4``
      - fourteen transfers, each held through a reset of 1, 2, 3 or 4 cycles
        from the cycle before the reset and from every reset cycle but the
@@ -531,6 +532,22 @@ top-level and closed-loop case.
        answer ``pslverr`` after the wait state, and a late ``COMMIT`` shows
        in ``ACT_STATUS`` in the next transfer and in ``LATE_COMMIT`` three
        cycles later. Every register is read after each transfer
+   * - ``dir_mem_power_on1_cycle0_1`` to ``dir_mem_power_on2_cycle2_3``
+     - a ``MEM_DATA`` read after a power-on reset of one or two cycles
+       (``+init_reset``), with its access phase in cycle 0, 1 or 2, so its
+       setup phase is in the last reset cycle, the first cycle after reset or
+       the second. Each of the six runs under three names, so the random
+       initial state of the testbench differs. The first two are refused
+       with zero data and leave ``MEM_ADDR`` at 0, the third is accepted
+       (its data is not known after power-up) and steps ``MEM_ADDR`` to 1, and
+       a later read is accepted in every run. The testbench holds ``rst_n``
+       low from time zero, so the clock edge that opens the first reset cycle
+       already resets the block, and a one-cycle power-on reset shows reset
+       values in its cycle, not random ones
+   * - ``dir_mem_mid_reset``
+     - the same three reads after resets of one and two cycles in mid-run,
+       each after a read of a far word of memory 0, 1, 2, 5 or 6, so that a
+       read set up in a one-cycle reset sees ``MEM_ADDR`` pointing there
    * - ``reset_after_late_commit``
      - a late ``COMMIT`` followed by a one-cycle reset one, two or three
        cycles later, or a two-cycle reset in the next cycle, on every chain in
@@ -725,12 +742,26 @@ gives, and 24 words read back must match it. Each run points ``MEM_ADDR`` at
 a far word of memory 0 or 1 and reads it. A reset of 1, 2 or 3 cycles
 follows, with a ``MEM_DATA`` read set up in the first cycle after it, in its
 last cycle, or held through it from the cycle before or from its first
-cycle. The read must return word 0 of memory 0, ``MEM_ADDR`` must then read
-1, and the next read must return word 1. In the busy case the reset falls in
-the select step of an iteration. A read whose setup phase, or the first
-cycle after a held read's reset, follows a one-cycle reset must be refused,
-and so must one set up in the last cycle of a two-cycle reset. ``MEM_ADDR``
-then stays 0 and the next read returns word 0.
+cycle. Every such read must be refused with zero data, whether the engine
+was busy or not. ``MEM_ADDR`` must then read 0, and the next read must
+return word 0 of the buffer, not the far word. In the busy case the reset
+falls in the select step of an iteration.
+
+The case ``boundary_mem_reset_cut`` (suite ``loop_boundary_mem_reset_cut``)
+cuts 24 iterations of chain 0 in bypass, 200 cycles into the capture or
+into correlate, with a reset of one or two cycles. Before each start
+``MEM_ADDR`` points at word 1,500 of memory 0 or 2, which is read. After
+the reset one ``MEM_DATA`` read is set up in the last reset cycle, in the
+first cycle after reset or in the second. The first two must be refused
+with zero data and leave ``MEM_ADDR`` at 0. The reset clears ``MEM_ADDR``,
+so a read set up in the first cycle after it is of memory 0 in the runs of
+memory 2 as well, and one set up in a one-cycle reset sees the far word
+of memory 2. The read in the second cycle must be accepted and step the
+word to 1, and in the runs of memory 2 it follows a ``MEM_ADDR`` write set
+up in the last reset cycle. The model cannot predict the buffer and
+accumulator words of a cut iteration, so word 0 is read again later with
+the engine idle and the two reads must agree, and the far word read again
+must differ from word 0, so that a stale far word would be seen.
 
 Colliding requests
 ~~~~~~~~~~~~~~~~~~

@@ -103,6 +103,11 @@ SEQ_STOP = 0x2
 # Engine memories behind MEM_DATA, in words
 MEM_WORDS = {0: 8193, 1: 8193, 2: 1956, 3: 48, 4: 48, 5: 48, 6: 96}
 MEM_COEF = 3
+# Power-on reset of the benches, in cycles
+INIT_RESET = 3
+
+# Memories whose reads are refused while the engine is busy, and around a reset
+MEM_IDLE_READ = (0, 1, 2, 5, 6)
 
 IRQ_ACT_SAT = 0
 IRQ_CFR_DROP = 4
@@ -434,7 +439,8 @@ class _Segment:
     those decisions agree with the busy flags.
     """
 
-    def __init__(self, start, length, cmds, accepted, xin, rams):
+    def __init__(self, start, length, cmds, accepted, xin, rams, lone_reset=False,
+                 mem_addr_before=None):
         self.start = start
         self.L = length
         self.cmds = cmds            # list of (index in run cmds, cmd)
@@ -442,6 +448,10 @@ class _Segment:
         self.xin = xin              # (L, 4, 3, 2) int64, zero where not accepted
         self.rams0 = rams
         self.pulse_ok = {}          # PULSE_DATA write decisions by command index
+        # The reset before the segment lasted one cycle, and MEM_ADDR in that cycle
+        # (None when unknown, after power-on)
+        self.lone_reset = lone_reset
+        self.mem_addr_before = mem_addr_before
 
     # Walk the APB commands
 
@@ -585,13 +595,28 @@ class _Segment:
                 elif off == REG_MEM_DATA:
                     # Only the current coefficients are held, and only what this segment wrote
                     a = reg["mem_addr"]
+                    lone = not write and C == 0 and self.lone_reset
+                    if lone:
+                        # Decoded in a one-cycle reset, so with MEM_ADDR from before it.
+                        # After power-on that is unknown, but only memories 3 and 4 (96 of
+                        # its 2^22 values) could answer, so we take the read as refused.
+                        a = self.mem_addr_before
+                        if a is None:
+                            a = MEM_IDLE_READ[0] << 16
                     k, memory, word = (a >> 20) & 3, (a >> 16) & 15, a & 0xFFFF
                     ok = word < MEM_WORDS.get(memory, 0)
                     if write:
                         ok = ok and memory == MEM_COEF and strb == 0xF
                         if ok:
                             coef[k, word] = _sext18(data) & MAX32
+                    elif ok and memory in MEM_IDLE_READ:
+                        # Set up in reset or in the first cycle after it, or held through it
+                        ok = C >= 2
+                        rdata = None
                     elif ok:
+                        if lone:
+                            raise ModelError(f"read {cmd} of memory {memory} decoded in a "
+                                             "one-cycle reset steps an address the reset cleared")
                         rdata = coef.get((k, word)) if memory == MEM_COEF else None
                     if ok:
                         reg["mem_addr"] = a + 1
@@ -899,12 +924,13 @@ class _Segment:
 class SbdModel:
     """Transaction-level model of the whole block, cycle-accurate at the ports."""
 
-    def run(self, tvalid, tdata, cmds):
+    def run(self, tvalid, tdata, cmds, init_reset=None):
         """Simulate N cycles from the first cycle after power-on reset.
 
         tvalid (N, 4) bool, tdata (N, 4, 3, 2) int (I, Q of each lane), cmds a
         list of ('W', C, addr, data[, strb]), ('R', C, addr) and
-        ('RST', C, n) sorted by cycle. Returns a dict with dac_valid (N, 4),
+        ('RST', C, n) sorted by cycle, init_reset the cycles of the power-on
+        reset (None for the benches' default). Returns a dict with dac_valid (N, 4),
         dac_data (N, 4, 3, 2), irq (N,), apb (aligned with cmds, (rdata,
         slverr) or None for RST, rdata None after writes and where the read
         value is undefined) and state. RAM contents start unknown, and a
@@ -923,31 +949,34 @@ class SbdModel:
         bounds = []
         seg_start = 0
         seg_cmds = []
-        reset_length = None
+        reset_length = init_reset or INIT_RESET
         for index, cmd in enumerate(cmds):
             if last is not None and cmd[1] < last:
                 raise ValueError("commands must be sorted by cycle")
             last = cmd[1]
             if cmd[0] == "RST":
-                bounds.append((seg_start, cmd[1], seg_cmds))
+                bounds.append((seg_start, cmd[1], seg_cmds, reset_length == 1))
                 seg_start = cmd[1] + cmd[2]
                 seg_cmds = []
                 reset_length = cmd[2]
             else:
-                # A one-cycle reset leaves the registers as they were in its cycle
-                if cmd[0] == "R" and cmd[1] == seg_start and reset_length == 1:
+                # A one-cycle reset leaves the registers as they were in its cycle.
+                # The segment decides a MEM_DATA read there.
+                if (cmd[0] == "R" and cmd[1] == seg_start and reset_length == 1
+                        and cmd[2] & 0xFFFC != REG_MEM_DATA):
                     raise ModelError(f"read {cmd} has its setup phase in a one-cycle reset")
                 if seg_cmds and cmd[1] - seg_cmds[-1][1][1] < 2:
                     raise ValueError("APB commands must be at least 2 cycles apart")
                 seg_cmds.append((index, cmd))
-        bounds.append((seg_start, N, seg_cmds))
+        bounds.append((seg_start, N, seg_cmds, reset_length == 1))
 
         dac_valid = np.zeros((N, CHAINS), bool)
         dac_data = np.zeros((N, CHAINS, LANES, 2), np.int64)
         irq = np.zeros(N, bool)
         apb = [None] * len(cmds)
         seg = None
-        for start, end, seg_cmds in bounds:
+        mem_addr = None
+        for start, end, seg_cmds, lone_reset in bounds:
             end = min(end, N)
             if end <= start:
                 continue
@@ -955,8 +984,9 @@ class SbdModel:
             acc = tvalid[start:end].copy()
             acc[0] = False
             xin = np.where(acc[:, :, None, None], tdata[start:end], 0)
-            seg = _Segment(start, L, seg_cmds, acc, xin, self.rams)
+            seg = _Segment(start, L, seg_cmds, acc, xin, self.rams, lone_reset, mem_addr)
             self._settle(seg)
+            mem_addr = seg.reg["mem_addr"]
             self.rams = seg.rams
             dac_valid[start:end] = seg.dac_valid
             dac_data[start:end] = seg.dac

@@ -619,3 +619,36 @@ def test_window_change_after_disable_keeps_the_entry_window():
     (kept, disable), (changed, _) = case(False), case(True)
     assert tuple(kept[disable - 1 + LAT, 0, 2]) != (14000, 0)
     assert np.array_equal(kept, changed)
+
+
+def mem_reads(init_reset, reset, access, memory_before):
+    """Answers of a MEM_DATA read with its access phase in cycle access after a reset,
+    and of the MEM_ADDR read two cycles later. With reset None the reset is the
+    power-on one, of init_reset cycles."""
+    seq = Seq()
+    seq.w(sm.REG_MEM_ADDR, memory_before << 16 | 5)
+    seq.w(sm.REG_MEM_DATA, 0)
+    cmds = list(seq.cmds) if reset else []
+    start = seq.cycle + 1 if reset else 0
+    if reset:
+        cmds.append(("RST", start, reset))
+        start += reset
+    cmds.append(("R", start + access, sm.REG_MEM_DATA))
+    cmds.append(("R", start + access + 2, sm.REG_MEM_ADDR))
+    res = sm.SbdModel().run(*quiet(start + access + 10), cmds, init_reset)
+    return res["apb"][-2], res["apb"][-1]
+
+
+@pytest.mark.parametrize("reset", [None, 1, 2, 3])
+def test_mem_read_refused_around_reset(reset):
+    for memory in sm.MEM_IDLE_READ:
+        for init_reset in (1, 2, 3):
+            for access in (0, 1):
+                assert mem_reads(init_reset, reset, access, memory) == ((0, True), (0, False))
+            assert mem_reads(init_reset, reset, 2, memory) == ((None, False), (1, False))
+
+
+def test_mem_read_of_coefficients_in_one_cycle_reset_is_an_error():
+    with pytest.raises(sm.ModelError):
+        mem_reads(3, 1, 0, sm.MEM_COEF)
+    assert mem_reads(3, 2, 0, sm.MEM_COEF) == ((0, True), (0, False))

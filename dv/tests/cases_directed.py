@@ -58,8 +58,9 @@ def sat16(value):
 class Case:
     """Stimulus, APB commands and the spec values they must return."""
 
-    def __init__(self, cycles, seed):
+    def __init__(self, cycles, seed, init_reset=None):
         self.cycles = cycles
+        self.init_reset = init_reset
         self.tvalid = np.zeros((cycles, CHAINS), bool)
         self.tdata = np.zeros((cycles, CHAINS, LANES, 2), np.int64)
         self.cmds = []
@@ -125,7 +126,11 @@ class Case:
 
     def first_after_reset(self):
         """Place the next transfer in the first cycle after the last reset, with its
-        setup phase in the last reset cycle."""
+        setup phase in the last reset cycle. For the first command that is cycle 0,
+        after the power-on reset."""
+        if not self.cmds and self.now == 1:
+            self.now = 0
+            return
         if self.reset_length == 0 or self.now != self.epoch + 1 or self.cmds[-1][0] != "RST":
             raise ValueError(f"no reset ends just before cycle {self.now}")
         self.now = self.epoch
@@ -186,7 +191,7 @@ class Case:
         model = [index for index, c in enumerate(self.cmds) if c[0] != "WRST"]
         result = SbdModel().run(self.tvalid, self.tdata,
                                 [self.cmds[i][:3] if self.cmds[i][0] == "R" else self.cmds[i][:5]
-                                 for i in model])
+                                 for i in model], self.init_reset)
         answers = dict(zip(model, result["apb"]))
         result["apb"] = [answers.get(index) for index in range(len(self.cmds))]
         for index, (value, mask, err) in self.expected.items():

@@ -64,6 +64,8 @@ for _name in ("ALIGN_DELAY", "GAIN_I", "GAIN_Q", "DC_I", "DC_Q", "RECIP_I", "REC
 # Words of each engine memory behind MEM_DATA, current coefficients writable
 MEM_WORDS = (8193, 8193, 1956, 48, 48, 48, 96)
 MEM_COEF = 3
+# Memories read only with the engine idle, and refused around a reset
+MEM_IDLE_READ = (0, 1, 2, 5, 6)
 LATE_COMMIT_SHIFT = 12
 LATE_VISIBLE = 3
 # Gap between TBL_SLOPE and PULSE_ADDR
@@ -209,6 +211,9 @@ class Registers:
             address = self.value[self.addr("MEM_ADDR")]
             memory, word = address >> 16 & 0xF, address & 0xFFFF
             if memory >= len(MEM_WORDS) or word >= MEM_WORDS[memory]:
+                return 0, True
+            # Setup phase in reset or in the first cycle after it, or held through it
+            if memory in MEM_IDLE_READ and setup <= self.case.epoch:
                 return 0, True
             if memory != MEM_COEF:
                 return None, False

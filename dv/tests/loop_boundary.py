@@ -265,7 +265,6 @@ def reset_run(script, tag, length, form, memory, far, busy):
         script.at(start + RESET_IN_SELECT)
 
     script.reset(length)
-    err = busy and refused(length, form)
     if form == "first":
         script.read_any(H.SBD_REG_MEM_DATA, label=(tag, "read"))
     elif form == "last":
@@ -275,20 +274,9 @@ def reset_run(script, tag, length, form, memory, far, busy):
         # Held from the cycle before the reset or from its first cycle to the
         # second cycle after it, where the cursor of the script now stands
         hold = length + 1 if form == "held_before" else length
-        script.read_held(H.SBD_REG_MEM_DATA, hold, err, label=(tag, "read"))
+        script.read_held(H.SBD_REG_MEM_DATA, hold, True, label=(tag, "read"))
     script.read(H.SBD_REG_MEM_ADDR, label=(tag, "addr"))
     script.read(H.SBD_REG_MEM_DATA, label=(tag, "next"))
-
-
-def refused(length, form):
-    """Whether an engine busy up to the reset is still busy in the cycle before the setup phase.
-
-    The read is decoded in the last reset cycle for the last form and in the
-    first cycle after the reset for the others. The first cycle of a reset
-    still shows the state from before it, and later reset cycles are idle.
-    """
-    reset_cycles_to_setup = length - 1 if form == "last" else length
-    return reset_cycles_to_setup <= 1
 
 
 def mem_reset_runs(busy):
@@ -300,10 +288,9 @@ def mem_reset_runs(busy):
                 far = 3 * (FAR_ITEM + FAR_STEP * index) + index % 3
                 tag = f"{'busy_' if busy else ''}{form}{length}_{'zy'[memory]}"
                 runs.append((tag, length, form, memory, far))
-    # A held read that the busy engine refuses is compared by the bench, so
-    # those come last and a wrong answer there leaves the other runs logged
-    if busy:
-        runs.sort(key=lambda run: run[2].startswith("held") and refused(run[1], run[2]))
+    # A held read is compared by the bench, so those come last and a wrong
+    # answer there leaves the other runs logged
+    runs.sort(key=lambda run: run[2].startswith("held"))
     return runs
 
 
@@ -349,20 +336,112 @@ def check_mem_reset(script):
                       and status & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_SELECT,
                       f"SEQ_STATUS {status:08x}")
 
-            err = busy and refused(length, form)
-            if err:
+            # Set up in reset, in the first cycle after it or held through it, so
+            # refused whether the engine was busy or not
+            check(f"{tag}/refused", slverr == 1 and data == 0,
+                  f"pslverr {slverr}, prdata {data:08x}")
+            check(f"{tag}/address", addr == 0, f"MEM_ADDR {addr:08x}")
+            check(f"{tag}/next_word", next_slverr == 0 and next_data == word(0),
+                  f"pslverr {next_slverr}, read {next_data:08x} for {word(0):08x}")
+
+    return analyse
+
+
+# MEM_DATA reads after a short reset that cuts an iteration
+
+CUT_LENGTHS = (1, 2)
+CUT_STEPS = ((H.SBD_STEP_CAPTURE, "capture"), (H.SBD_STEP_CORRELATE, "correlate"))
+CUT_MEMORIES = (H.SBD_MEM_Z, H.SBD_MEM_ACC)
+# Setup phase in the last reset cycle, the first cycle after it and the second
+POSITIONS = ("last", "first", "second")
+CUT_SETTLE = 16
+CUT_INTO_STEP = 200
+CUT_FAR_WORD = 1500
+
+
+def cut_runs():
+    return [(f"{name}{length}_{memory}_{position}", length, step, memory, position)
+            for length in CUT_LENGTHS for step, name in CUT_STEPS for memory in CUT_MEMORIES
+            for position in POSITIONS]
+
+
+def cut_run(script, tag, length, step, memory, position):
+    """An iteration cut by a reset in the step, then one MEM_DATA read placed after the reset.
+
+    MEM_ADDR points at a far word of the memory before the start, so a read
+    decoded in a one-cycle reset sees that memory. Otherwise the reset has
+    cleared MEM_ADDR, and a read set up in the first cycle after it is of word 0
+    of memory 0 for both memories. A read of memory 2 in the second cycle after
+    the reset follows a MEM_ADDR write with its setup phase in the last reset
+    cycle.
+    """
+    far = mem_addr(memory, CUT_FAR_WORD)
+    # Transmit beats on the DAC again after the last reset, so the capture holds no zeros
+    script.at(script.cycle + 2 * sm.DP_LAT)
+    script.write(H.SBD_REG_SETTLE, CUT_SETTLE)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE | CHAIN << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+    script.write(H.SBD_REG_MEM_ADDR, far)
+    script.read(H.SBD_REG_MEM_DATA)
+    script.write(H.SBD_REG_SEQ_CMD, H.SBD_SEQ_CMD_START)
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK, step, lc.STEP_TIMEOUT)
+    script.at(script.cycle + CUT_INTO_STEP)
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "cut"))
+
+    script.reset(length)
+    if position == "last":
+        script.cycle -= 1
+    elif position == "second":
+        if memory == H.SBD_MEM_Z:
+            script.cycle += 1
+        else:
+            script.cycle -= 1
+            script.write(H.SBD_REG_MEM_ADDR, mem_addr(memory))
+    script.read_any(H.SBD_REG_MEM_DATA, label=(tag, "read"))
+    script.read(H.SBD_REG_MEM_ADDR, label=(tag, "addr"))
+
+    # The model cannot follow the buffers and accumulators of a cut iteration, so
+    # the word is read again with the engine idle, and the far word beside it
+    script.write(H.SBD_REG_MEM_ADDR, far)
+    script.read(H.SBD_REG_MEM_DATA, label=(tag, "far_after"))
+    script.write(H.SBD_REG_MEM_ADDR, mem_addr(memory))
+    script.read(H.SBD_REG_MEM_DATA, label=(tag, "again"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "idle"))
+
+
+def cut_script():
+    script = Script()
+    script.read(sm.REG_ID, MAX32, sm.BLOCK_ID)
+    for run in cut_runs():
+        cut_run(script, *run)
+    return script
+
+
+def check_cut(script):
+    def analyse(groups, check, folder):
+        reads = logged_reads(script, folder)
+        for tag, length, step, memory, position in cut_runs():
+            status, _ = reads[(tag, "cut")]
+            check(f"{tag}/busy", status & H.SBD_SEQ_STATUS_BUSY
+                  and status & H.SBD_SEQ_STATUS_STEP_MASK == step, f"SEQ_STATUS {status:08x}")
+            idle, _ = reads[(tag, "idle")]
+            check(f"{tag}/idle", not idle & H.SBD_SEQ_STATUS_BUSY, f"SEQ_STATUS {idle:08x}")
+
+            data, slverr = reads[(tag, "read")]
+            addr, _ = reads[(tag, "addr")]
+            again, again_slverr = reads[(tag, "again")]
+            far_after, _ = reads[(tag, "far_after")]
+            if position != "second":
                 check(f"{tag}/refused", slverr == 1 and data == 0,
                       f"pslverr {slverr}, prdata {data:08x}")
-            elif form == "last" and length == 1:
-                # Taken in a lone reset cycle, so the data is that of the state before it
-                check(f"{tag}/accepted", slverr == 0, f"pslverr {slverr}")
-            else:
-                check(f"{tag}/word0", slverr == 0 and data == word(0),
-                      f"pslverr {slverr}, read {data:08x} for {word(0):08x}")
-            stepped = 0 if err else 1
-            check(f"{tag}/address", addr == stepped, f"MEM_ADDR {addr:08x}")
-            check(f"{tag}/next_word", next_slverr == 0 and next_data == word(stepped),
-                  f"pslverr {next_slverr}, read {next_data:08x} for {word(stepped):08x}")
+                check(f"{tag}/address", addr == 0, f"MEM_ADDR {addr:08x}")
+                continue
+            check(f"{tag}/address", addr == mem_addr(memory, 1), f"MEM_ADDR {addr:08x}")
+            check(f"{tag}/again", again_slverr == 0, f"pslverr {again_slverr}")
+            check(f"{tag}/word0", slverr == 0 and data == again,
+                  f"pslverr {slverr}, read {data:08x}, word 0 read again {again:08x}")
+            # A stale far word would pass unseen if it held the same value
+            check(f"{tag}/far_differs", far_after != again,
+                  f"far word {far_after:08x}, word 0 {again:08x}")
 
     return analyse
 
@@ -372,6 +451,7 @@ CASES = {
     "boundary_init_bypass": (init_bypass_script, check_init_bypass),
     "boundary_mem_reset": (lambda: mem_reset_script(False), check_mem_reset),
     "boundary_mem_reset_busy": (lambda: mem_reset_script(True), check_mem_reset),
+    "boundary_mem_reset_cut": (cut_script, check_cut),
 }
 
 

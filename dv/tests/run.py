@@ -126,7 +126,9 @@ def write_case(name, builder):
             command = command[:5]
         model_cmds.append(tuple(command))
 
-    result = SbdModel().run(tvalid, tdata, model_cmds)
+    # A case may ask for a power-on reset other than the bench's own
+    init_reset = getattr(builder, "init_reset", None)
+    result = SbdModel().run(tvalid, tdata, model_cmds, init_reset)
     answers = iter(zip(model_cmds, masks, result["apb"]))
     modelled = iter(result["apb"])
     by_command = {id(c): next(modelled) for c in cmds if c[0] != "WRST"}
@@ -175,6 +177,8 @@ def write_case(name, builder):
     with open(os.path.join(folder, "meta.txt"), "w") as handle:
         handle.write(f"cycles {cycles}\n")
         handle.write(f"seed {case_seed(name)}\n")
+        if init_reset:
+            handle.write(f"init_reset {init_reset}\n")
         if builder.__doc__:
             handle.write(f"# {builder.__doc__.strip()}\n")
         for note in notes:
@@ -288,6 +292,11 @@ def simulate(item):
     folder = os.path.join(CASES, name)
     command = [binary, f"+case={folder}", "+verilator+rand+reset+2",
                f"+verilator+seed+{case_seed(name)}", "+verilator+quiet"]
+    with open(os.path.join(folder, "meta.txt")) as handle:
+        for line in handle:
+            key, _, value = line.partition(" ")
+            if key == "init_reset":
+                command.append(f"+init_reset={int(value)}")
     code, log, cpu, wall = run_timed(command, timeout=SIM_TIMEOUT, cwd=ROOT)
     record_time("case", name, cpu, wall)
     if code is None:
@@ -357,6 +366,8 @@ SUITES = {
                                 "boundary_mem_reset"],
     "loop_boundary_mem_reset_busy": [sys.executable, "dv/tests/loop_boundary.py", "--only",
                                      "boundary_mem_reset_busy"],
+    "loop_boundary_mem_reset_cut": [sys.executable, "dv/tests/loop_boundary.py", "--only",
+                                    "boundary_mem_reset_cut"],
     "loop_soak_3308": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_3308"],
     "loop_soak_6007": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_6007"],
     "loop_soak_1065": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_1065"],

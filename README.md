@@ -105,7 +105,7 @@ OpenROAD flow and run outside CI.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Transmit datapath against the model | bit-exact | bit-exact, 71 top-level cases | `make test` |
+| Transmit datapath against the model | bit-exact | bit-exact, 90 top-level cases | `make test` |
 | PAPR at 0.01 % CCDF after CFR, every chain of 32 records | 7.5 dB or less | 7.469 to 7.479 dB at thresholds 7.43 dB above the input RMS, every record at least 0.02 dB under the target | `make test` (`cfr_records_*`) |
 | CFR-added EVM on the subcarriers, worse carrier of every chain of 32 records | 2.5 % rms or less | 2.371 to 2.774 % (2.389 to 2.788 % over the whole band), 2.595 % on the record of `cfr_target` | `make test` (`cfr_records_*`, `cfr_target_figures`) |
 | Adjacent-channel power of the CFR output, 32 records | -55 dBc or better (design description, 10 dB inside the -45 dBc at the PA output) | -57.4 to -55.6 dBc | `make test` (`cfr_records_*`) |
