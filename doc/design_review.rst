@@ -265,7 +265,9 @@ names of ``make test``.
      - A read of memories 0, 1, 2, 5 or 6 set up in the last reset cycle or
        in the first cycle after reset, or held through a reset, is refused
        (interface specification, Engine access rules).
-     - ``loop_boundary_mem_reset``, ``loop_boundary_mem_reset_busy``.
+     - ``loop_boundary_mem_reset``, ``loop_boundary_mem_reset_busy``,
+       ``loop_boundary_mem_reset_cut``, ``dir_mem_mid_reset`` and
+       ``dir_apb_held_reset``.
    * - From power-up with every flop unknown, a ``MEM_DATA`` read set up in
        the last cycle of a one- or two-cycle reset, or in the first cycle
        after a one-cycle reset, completed with an unknown ``pslverr`` and
@@ -275,12 +277,14 @@ names of ``make test``.
      - Both flops reset to busy, which gives the rule of the row above for a
        reset of any length.
      - ``reset_from_x`` (RTL in Icarus from X, and with the synthesized
-       engine registers in ``make gates``), MEMRESET_CASES.
+       engine registers in ``make gates``), ``dir_mem_power_on1_cycle0_1``
+       to ``dir_mem_power_on2_cycle2_3``.
    * - Flops without reset that a reset did not clear: after a reset the
        pending coefficients (memory 5 of ``MEM_DATA``) returned the vector
-       from before it, or unknown values after power-up, and the neighbours of an edge peak in the delay search
-       decided from their power-up value whether the fraction division ran,
-       which moved the failure of the alignment by 16 cycles.
+       from before it, or unknown values after power-up, and the neighbours
+       of an edge peak in the delay search decided from their power-up value
+       whether the fraction division ran, which moved the failure of the
+       alignment by 16 cycles.
      - Data corruption
      - The pending coefficients, the two neighbour flops of the peak tracker
        and the write enable of the solver's row cache reset. Every other
