@@ -609,7 +609,10 @@ top-level and closed-loop case.
        that stays below the power floor, old bank and coefficients restored
    * - ``reset_sequencer``
      - a reset in each of the eleven sequencer steps and with a stop pending,
-       then a whole iteration
+       then a whole iteration and a reset with the engine idle. Every word of
+       the pending coefficients and the solution must read zero after each
+       reset, and before the idle one they must hold at least one non-zero
+       word
    * - ``engine_access_rules``
      - with the engine idle, memory numbers above 6 and writes to memories
        other than the current coefficients refused, every memory readable

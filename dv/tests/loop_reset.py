@@ -15,6 +15,8 @@ H = load_header()
 MAX32 = 0xFFFFFFFF
 
 RESET_LENGTH = 3
+# Pending coefficients and solver solution, with their lengths in words
+SOLVER_MEMORIES = (("pending", lc.MEM_PENDING, 48), ("solution", lc.MEM_SOLUTION, 96))
 # Starts after the reset reads, long enough to see the first beats after the reset come out
 DUMP_LENGTH = 320
 STEP_NAMES = {H.SBD_STEP_SELECT: "select", H.SBD_STEP_CAPTURE: "capture",
@@ -66,7 +68,15 @@ def reset_reads(script, tag, chain):
                      | memory << H.SBD_MEM_ADDR_MEM_SHIFT)
         for word in identity:
             script.read(H.SBD_REG_MEM_DATA, MAX32, word)
+
+    # Pending coefficients and solution, compared with zero by check_cleared
+    read_solver_memories(script, tag, chain)
     script.at(script.cycle + DUMP_LENGTH)
+
+
+def read_solver_memories(script, tag, chain):
+    for _, memory, length in SOLVER_MEMORIES:
+        lc.read_memory(script, chain, memory, length, tag)
 
 
 def prepare_chain(script, chain, coef):
@@ -145,6 +155,11 @@ def sequencer_script():
     li.single(script, tag, chain)
     li.finish(script, tag, chain)
     script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+
+    # Its solve results, then a reset with the engine idle that must clear them
+    read_solver_memories(script, tag, chain)
+    script.reset(RESET_LENGTH)
+    reset_reads(script, "idle", chain)
     return script
 
 
@@ -166,31 +181,46 @@ def check_dump(check, tag, window, first, stims):
               f"{wrong} beats differ, window from {start}, first cycle after reset {first}")
 
 
+def check_cleared(check, tag, group):
+    for name, memory, length in SOLVER_MEMORIES:
+        words = group["words"].get(memory, [])
+        set_words = sum(1 for word in words if word)
+        check(f"{tag}/{name}_cleared", len(words) == length and set_words == 0,
+              f"{set_words} of {len(words)} words non-zero after the reset")
+
+
+def check_written(check, tag, group):
+    """Solve results before the idle reset, so that clearing them is a real change."""
+    for name, memory, length in SOLVER_MEMORIES:
+        words = group["words"].get(memory, [])
+        set_words = sum(1 for word in words if word)
+        check(f"{tag}/{name}_written", len(words) == length and set_words > 0,
+              f"{set_words} of {len(words)} words non-zero before the idle reset")
+
+
 def check_sequencer(groups, check, folder):
     stims = [loop.stimulus(chain) for chain in range(loop.CHAINS)]
     windows = loop.read_dumps(folder)
-    check("dump_windows", len(windows) == len(STEP_NAMES) + 1
+    resets = [STEP_NAMES[step] for step in sorted(STEP_NAMES)] + ["stop_pending", "idle"]
+    check("dump_windows", len(windows) == len(resets)
           and all(w["complete"] for w in windows),
           f"{len(windows)} windows")
-    for index, step in enumerate(sorted(STEP_NAMES)):
-        tag = STEP_NAMES[step]
-        group = groups[tag]
-        regs, cycles = group["regs"], group["cycles"]
+    for step, tag in STEP_NAMES.items():
+        regs = groups[tag]["regs"]
         check(f"{tag}/reached", regs["step"] & H.SBD_SEQ_STATUS_STEP_MASK == step
               and regs["step"] & H.SBD_SEQ_STATUS_BUSY, f"SEQ_STATUS {regs['step']:08x}")
-        check(f"{tag}/beat_count", regs["beat_count"] == 10,
-              f"BEAT_COUNT {regs['beat_count']} in the tenth cycle after the reset")
-        first = cycles["after_reset"] - 1
+    for index, tag in enumerate(resets):
+        group = groups[tag]
+        check(f"{tag}/beat_count", group["regs"]["beat_count"] == 10,
+              f"BEAT_COUNT {group['regs']['beat_count']} in the tenth cycle after the reset")
+        check_cleared(check, tag, group)
         if index < len(windows):
-            check_dump(check, tag, windows[index], first, stims)
-    regs = groups["stop_pending"]["regs"]
-    stopping = regs["stopping"]
+            check_dump(check, tag, windows[index], group["cycles"]["after_reset"] - 1, stims)
+    stopping = groups["stop_pending"]["regs"]["stopping"]
     check("stop_pending/pending", stopping & H.SBD_SEQ_STATUS_STOP
           and stopping & H.SBD_SEQ_STATUS_STEP_MASK == H.SBD_STEP_CORRELATE,
           f"SEQ_STATUS {stopping:08x} before the reset")
-    if len(windows) > len(STEP_NAMES):
-        check_dump(check, "stop_pending", windows[len(STEP_NAMES)],
-                   groups["stop_pending"]["cycles"]["after_reset"] - 1, stims)
+    check_written(check, "after", groups["after"])
     regs = groups["after"]["regs"]
     li.started(check, "after", regs)
     bits = regs["irq"] & li.ENGINE
