@@ -291,7 +291,8 @@ names of ``make test``.
        flop without reset is used only under a valid or state flop that
        resets, or is written before it is read.
      - ``unit_capture_edges`` (peaks at lags -1 and 257 after a one-cycle
-       reset), PENDING_CASES.
+       reset) and ``loop_reset`` (memories 5 and 6 read as zero after a reset
+       in every sequencer step and after an idle reset that follows a solve).
    * - The PAPR, EVM and CFR output ACLR of the CFR target shared one
        verdict, so the known EVM miss hid a missed PAPR or ACLR. The
        thresholds were set on one record, and on other records the PAPR
