@@ -130,7 +130,7 @@ OpenROAD flow and run outside CI.
 | Layout units before placement | no negative setup or hold slack at either corner | 30 of 60 units pass (table in Layout). 21 min for all 60 with three units side by side and a layout and a whole-block synthesis running beside them, 3.5 min to time the netlists again after an SDC change | `make -j3 pnr-check` |
 | Layout unit by unit at 327.68 MHz | routed, no DRC, no negative setup or hold slack at either corner | 30 units laid out with the composed budgets at the present RTL, 28 pass (table in Layout); `cfr_subtract` ends at -1.6 ps of hold at the fast corner and `pass_sum` at -0.3 ps at the slow corner after hold repair; 30 units miss the budgets before placement, and `solver_update`, which meets them, is not laid out | `make pnr` |
 | Gate-level reset from X | every control output known | pass at the present RTL with synthesized netlists of the top level, register block, actuator and sequencer (no routed register block or sequencer exists under the present budgets), and the 7 scenarios of `reset_from_x` with the synthesized engine registers in the RTL of the block | `make gates` |
-| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 14 of the units laid out with the present budgets at full size pass their case one at a time with their routed netlist (`act_history`, `cfr_alloc`, `cfr_alpha`, `chain_input`, `corr_steady`, `corr_z_term`, `divider`, `pass_scale`, `ram_sp`, `refine_ctrl`, `solver_load`, `tablegen_clamp`, `tablegen_norm`, `tablegen_terms`). The run for `align_taps` fails because its case (`adapt_tap_sets`) changes the unit's outputs only 3 times, too few to count as running it; the others were not run. The synthesized register block at the present RTL passes `dir_registers`, `dir_register_walk`, `dir_apb_in_reset` and `dir_apb_held_reset` (`make gates-top-synth GATES_TOP_UNIT=regs`), and the synthesized engine registers pass `control_reset_capture` (`make gates-top-synth GATES_TOP_UNIT=engine_regs`) | `make gates-top` |
+| Top-level case with a routed unit netlist in place of its RTL | bit-exact | 14 of the units laid out with the present budgets at full size pass their case one at a time with their routed netlist (`act_history`, `cfr_alloc`, `cfr_alpha`, `chain_input`, `corr_steady`, `corr_z_term`, `divider`, `pass_scale`, `ram_sp`, `refine_ctrl`, `solver_load`, `tablegen_clamp`, `tablegen_norm`, `tablegen_terms`). The run for `align_taps` fails because its case (`adapt_tap_sets`) changes the unit's outputs only 3 times, too few to count as running it; the others were not run. The synthesized register block at the present RTL passes `dir_registers`, `dir_register_walk`, `dir_apb_in_reset` and `dir_apb_held_reset` (`make gates-top-synth GATES_TOP_UNIT=regs`), and the synthesized engine registers pass `control_reset_capture` and `dir_mem_mid_reset` (`make gates-top-synth GATES_TOP_UNIT=engine_regs`) | `make gates-top` |
 
 Layout runs each unit alone from `syn/config.mk` and `syn/constraint.sdc`.
 A unit port that is also a port of the block keeps the block's budget of
