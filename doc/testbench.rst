@@ -136,6 +136,15 @@ set up a write of ``IRQ_ENABLE`` in cycle 499 and hold its access phase
 through the reset in cycles 500 to 502 and the wait state in cycle 503, so
 that it completes in cycle 504.
 
+Both benches power up with a reset of three cycles, or of ``N`` cycles (1 to
+16) with ``+init_reset=N``, and offer random transmit beats in it. ``run.py``
+builds them with ``--x-assign unique --x-initial unique``, so every flop and
+RAM word starts at a value drawn from the Verilator seed. A top-level case
+takes its seed from its name (``+verilator+seed``), so a rerun repeats it
+exactly, and the closed-loop suites run with seed 7. The suite
+``short_power_on_reset`` plays short top-level cases again after a power-on
+reset of one and of two cycles, each under seeds of its own.
+
 In every cycle both benches check that ``tready`` is low in reset and in the
 first cycle after it and high otherwise, that ``pready`` is low in reset and
 that ``m_obs_sel`` is zero in reset and in the first cycle after it. ``tb_top`` requires ``m_obs_sel`` to be

@@ -578,6 +578,14 @@ top-level and closed-loop case.
      - full-scale beats up to the reset and CFR enabled from the first cycle
        after it, with window 4 on stage 2, and a peak on the first accepted
        beat that is cancelled only if the history reads as zero
+   * - ``short_power_on_reset``
+     - a suite that plays twelve of the short register, reset, stream and
+       CFR cases (``POWER_ON_CASES`` in ``dv/tests/run.py``) again after a
+       power-on reset of one and of two cycles, each length under two seeds
+       other than the case's own, and gives every run its own verdict. A flop
+       that is cleared only through another flop still holds its random start
+       value after a one-cycle reset, which the usual three cycles hide. Note
+       that none of these cases sets up a transfer in the power-on reset
    * - ``irq_skip_align``
      - ``SKIPPED`` from a capture below the power floor and ``ALIGN_FAIL`` from
        a peak-to-mean ratio the model says no capture reaches, each masked,

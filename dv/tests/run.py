@@ -268,8 +268,8 @@ def build_inputs(root, depend):
             if not os.path.isabs(path) or path.startswith(root)]
 
 
-def build(macros):
-    folder = os.path.join(ROOT, "build", "tb_asap7" if macros else "tb")
+def build(macros, name=None):
+    folder = os.path.join(ROOT, "build", name or ("tb_asap7" if macros else "tb"))
     sources = ["-f", "rtl/sbd_asap7.f" if macros else "rtl/sbd.f"]
     if macros:
         sources += sorted(glob.glob("dv/macros/*.v", root_dir=ROOT))
@@ -430,11 +430,76 @@ SUITES.update({f"loop_review_{name}": [sys.executable, "dv/tests/loop_review.py"
                             "worse_2x", "worse_3x")})
 
 
+SUITES["short_power_on_reset"] = [sys.executable, "dv/tests/run.py", "--short-power-on-reset"]
+
+
 # The suites that run longest start first, in this order
 LONG_SUITES = ("loop_adapt", "loop_control_rotations", "loop_reset", "loop_verify",
                "adapt_checks", "loop_soak_3308", "loop_soak_1065", "loop_soak_6007",
                "loop_soak_2068", "loop_corner_delay_255", "loop_control_stop_late",
                "loop_corner_singular", "loop_baseline")
+
+
+# Short power-on resets
+
+# Short cases that are played again after a power-on reset of one and of two
+# cycles, each under seeds other than its own
+POWER_ON_CASES = ("dir_registers", "dir_apb_in_reset", "dir_header_fields", "dir_irq_sources",
+                  "reset_edges", "reset_actuator", "reset_cfr_first_beat", "stream_bypass_tdd",
+                  "stream_identity", "dir_bank_swap", "dir_tdd_cfr", "dir_pulse_read_busy")
+POWER_ON_RESETS = (1, 2)
+POWER_ON_SEEDS = 2
+
+
+def power_on_runs():
+    """(run name, case, power-on reset length, seed) of every run of the suite."""
+    for name in POWER_ON_CASES:
+        for length in POWER_ON_RESETS:
+            for index in range(POWER_ON_SEEDS):
+                seed = case_seed(f"{name}/init_reset={length}/{index}")
+                if seed == case_seed(name):
+                    seed += 1
+                yield f"{name}/init_reset={length}/seed={seed}", name, length, seed
+
+
+def short_power_on_reset():
+    """Suite short_power_on_reset, with its verdicts printed as make test prints them."""
+    global CASES
+    # The suite runs beside the other runs, so it keeps its cases and its bench apart
+    CASES = os.path.join(ROOT, "build", "power_on", "cases")
+    cases = all_cases()
+    failures = {}
+    for name in POWER_ON_CASES:
+        _, error = generate((name, cases[name])) if name in cases else (name, "no such case")
+        if error:
+            failures[name] = error
+    binary = build(False, "tb_power_on")
+
+    names = []
+    for run_name, name, length, seed in power_on_runs():
+        names.append(run_name)
+        if name in failures or binary is None:
+            failures[run_name] = failures.get(name, "testbench build failed")
+            continue
+        folder = os.path.join(CASES, name)
+        command = [binary, f"+case={folder}", "+verilator+rand+reset+2",
+                   f"+verilator+seed+{seed}", "+verilator+quiet", f"+init_reset={length}"]
+        # Timed apart from the top-level cases, because the suite's own time holds these runs
+        code, log, cpu, wall = run_timed(command, timeout=SIM_TIMEOUT, cwd=ROOT)
+        record_time("power_on", run_name, cpu, wall)
+        if code is None:
+            failures[run_name] = f"timeout after {SIM_TIMEOUT} s"
+            continue
+        with open(os.path.join(folder, f"sim_init_reset_{length}_seed_{seed}.log"), "w") as handle:
+            handle.write(log)
+        lines = log.splitlines()
+        if code == 0 and f"PASS {name}" in lines:
+            continue
+        errors = [line.split(" ", 2)[2] if line.count(" ") >= 2 else "failed"
+                  for line in lines if line.startswith("FAIL ")]
+        errors += [line.strip() for line in lines if "%Error" in line or "Assertion" in line]
+        failures[run_name] = errors[0] if errors else f"exit code {code} without a verdict"
+    return 1 if verdicts(names, failures) else 0
 
 
 def run_suite(item):
@@ -547,7 +612,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--macros", action="store_true",
                         help="build with the ASAP7 macro models")
+    parser.add_argument("--short-power-on-reset", action="store_true",
+                        help="run the suite short_power_on_reset alone, as make test does")
     args = parser.parse_args()
+    if args.short_power_on_reset:
+        return short_power_on_reset()
 
     cases, suites = select(args.only)
     if not cases and not suites:
