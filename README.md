@@ -122,10 +122,10 @@ OpenROAD flow and run outside CI.
 | CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 26 min on 8 cores with a layout running beside it (lint 0:11, elab 0:11, formal 0:46, mutants 2:48, test 21:56, 103.5 CPU minutes in the test step), every case once, 200 passed and 1 known failure. Not run on 2 cores with the present tree; the earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
 | Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make -j formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
-| Whole block, ASAP7, 327.68 MHz, before placement, setup | no negative setup slack at either corner | +0.5 ps at the slow corner (from `rst_n` through the register block, the engine select, schedule and readback into a correlator lane file), +1,127.2 ps at the fast corner, 3,921,514 cells, 537,356 um2 with 184 macros, with every layout unit kept as a module | `make synth-full` |
+| Whole block, ASAP7, 327.68 MHz, before placement, setup | no negative setup slack at either corner | +45.5 ps at the slow corner (from `rst_n` through the register block, the engine registers, the sequencer, the engine select and the correlator schedule into a correlator lane file), +1,139.3 ps at the fast corner, 3,924,282 cells, 537,503 um2 with 184 macros, with every layout unit kept as a module | `make synth-full` |
 | Same, hold | no negative hold slack at either corner | +32.6 ps at the slow corner, -1.5 ps at the fast corner at the write-data inputs of the CFR delay-line macros, before hold repair | `make synth-full` |
 | One chain alone, same run, with the unit budgets at its ports | no negative slack | setup -413.1 ps at the slow corner and -195.9 ps at the fast corner on paths that cross the chain from port to port (`pulse_addr` to `pulse_rd_data`), which the half-cycle point leaves no time, hold +5.9 and -1.5 ps (the same macro inputs), 675,910 cells, 90,171 um2 with 28 macros | `make synth-full` |
-| Adaptation engine alone, same run, with the unit budgets at its ports | no negative slack | setup -1,145.9 ps at the slow corner and -551.3 ps at the fast corner (from the engine register address `access_addr` through the sequencer to its `shadow_drop` output, port to port), hold +5.9 and +4.5 ps, 1,201,537 cells, 174,595 um2 with 72 macros | `make synth-full` |
+| Adaptation engine alone, same run, with the unit budgets at its ports | no negative slack | setup -1,092.4 ps at the slow corner and -521.3 ps at the fast corner (from the engine register address `access_addr` through the sequencer to its `shadow_drop` output, port to port), hold +5.9 and +4.5 ps, 1,204,305 cells, 174,741 um2 with 72 macros | `make synth-full` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells, with the earlier budgets of 900 ps on every port; not run again | `make synth SYN_TOP=sbd_solver` |
 | Layout units before placement | no negative setup or hold slack at either corner | 30 of 60 units pass (table in Layout). 21 min for all 60 with three units side by side and a layout and a whole-block synthesis running beside them, 3.5 min to time the netlists again after an SDC change | `make -j3 pnr-check` |
 | Layout unit by unit at 327.68 MHz | routed, no DRC, no negative setup or hold slack at either corner | 30 units laid out with the composed budgets at the present RTL, 28 pass (table in Layout); `cfr_subtract` ends at -1.6 ps of hold at the fast corner and `pass_sum` at -0.3 ps at the slow corner after hold repair; 30 units miss the budgets before placement, and `solver_update`, which meets them, is not laid out | `make pnr` |
@@ -244,11 +244,11 @@ in ps at both corners.
 | Checks weaker than their figures | `unit_solver` prints the refined error at the reset loadings against the loaded system (-114.3 dB at 1e6) but only checks that refinement does not make it worse. `verify_refined_tables` checks that each rollback is justified and cannot fail on a refinement of the unloaded matrix. `adapt_solution` checks the refinement figure on its last run only. `settings_margin` prints the error ratios of its two runs without checking them again. The `loop_review_worse_*` cases take the capture before the commit to be the same in their two runs, which they check only through the alignment registers and the step times. In the review cases whose capture after the commit is steady the compare itself is not judged, the edge runs place a disturbance 96 samples into the first or last segment only, and the partial solution reads all start at even word indices. The saturation of `DISCARD_UNSTEADY` and a write that meets a count are not tested directly (the counter shares its logic with the other four). Only the closed-loop cases show that the solver's vector is in place in the cycle the correlator starts. |
 | Refinement step of 1,886 cycles | The plan allows about 1,400. On the closed-loop bench 12 steps take 22,301 cycles, which the adaptation description budgets at 22,400 (section Iteration). The substitutions wait on the MAC and reciprocal latency row by row. The iteration still meets its budget. The unit solver bench reports it as the known failing check `step_budget` of `unit_solver`. |
 | Farrow taps against the model | The taps go through intermediate roundings, and for 205 of the 65,536 values of `mu` one or two taps are one LSB off the nearest Q2.16 value, which the adaptation model holds (adaptation description, Farrow interpolator). The closed-loop checks `*/farrow` and `first/farrow` compare the read taps with the model exactly, so a capture whose fraction lands on one of those values fails them although the block is right. `unit_capture` allows one LSB. |
-| Layout under the composed budgets | Target: every unit laid out with no negative setup or hold slack at both corners. Unit budgets compose at every boundary (`make budget-check`), but before placement 30 of the 60 units miss the half-cycle point (table in Layout, `make pnr-check`), 26 of them on paths that cross the unit from port to port, which the shared point leaves no time. Two attempts: the half-cycle points, and points derived from the whole-block timing for the units that miss them (`make budgets`, moved units in `syn/budget_units.txt`, each boundary of a moved unit at the middle between arrival and required time). The derived table of the present netlist puts 26,423 of 41,061 boundary net bits at derived points, but it does not compose at 68 net bits (for example sequencer event outputs into the register block, and `row_shift` from `solver_load` to `solver_update`), because one module carries one delay per port bit for all its instances, up to 670 ps apart (`cfr_subtract`), and nets that meet logic outside the units keep the half cycle. So no table is committed, the flow uses the half-cycle points, and the units that miss them were neither re-timed nor laid out under derived points. Of the 30 units that meet the half-cycle points, 29 are laid out and 28 pass (table in Layout); `solver_update` is not laid out. The whole block before placement, with every unit kept as a module, has +0.5 ps of setup slack at the slow corner, so wires between the units have no margin. A layout of 10,000 to 30,000 cells takes 10 to 60 minutes here and only one runs at a time. Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). |
+| Layout under the composed budgets | Target: every unit laid out with no negative setup or hold slack at both corners. Unit budgets compose at every boundary (`make budget-check`), but before placement 30 of the 60 units miss the half-cycle point (table in Layout, `make pnr-check`), 26 of them on paths that cross the unit from port to port, which the shared point leaves no time. Two attempts: the half-cycle points, and points derived from the whole-block timing for the units that miss them (`make budgets`, moved units in `syn/budget_units.txt`, each boundary of a moved unit at the middle between arrival and required time). The derived table of the present netlist puts 26,423 of 41,061 boundary net bits at derived points, but it does not compose at 68 net bits (for example sequencer event outputs into the register block, and `row_shift` from `solver_load` to `solver_update`), because one module carries one delay per port bit for all its instances, up to 670 ps apart (`cfr_subtract`), and nets that meet logic outside the units keep the half cycle. So no table is committed, the flow uses the half-cycle points, and the units that miss them were neither re-timed nor laid out under derived points. Of the 30 units that meet the half-cycle points, 29 are laid out and 28 pass (table in Layout); `solver_update` is not laid out. The whole block before placement, with every unit kept as a module, has +45.5 ps of setup slack at the slow corner, so wires between the units have almost no margin. A layout of 10,000 to 30,000 cells takes 10 to 60 minutes here and only one runs at a time. Units with many ports for their cells need a larger die for their pins (`PNR_UTIL` in the Makefile). |
 | Hold at macro inputs | The whole block has -1.5 ps of hold slack at the fast corner on the write-data inputs of the CFR delay-line macros, which a flop drives directly. Synthesis leaves hold to the layout. With the 20 ps hold point at unit ports, `corr_sums`, `cfr_subtract` and `act_lane` miss hold by 11 to 23 ps at macro inputs before placement, and after hold repair the `cfr_subtract` layout (`GENS` 2) still ends at -1.6 ps at the fast corner and `pass_sum` at -0.3 ps at the slow corner. The whole block has not been laid out. |
 | Formal depth | The sequencer bound of 296 cycles is proven at reduced settings (units answer within 4 cycles, settle and hold-off at most 3, at most 2 tries, the unsteady retry included), and the ownership proof abstracts the actuator. The CFR search proof narrows samples to 2 bits, so compares of large powers, and alpha values or settings that change while a stage runs, are checked in simulation only. |
 | Gate-level checks | They run at zero delay. A unit laid out at a reduced size matches no instance of the block, so its netlist cannot stand in for the RTL (`gates-layouts` names these as not run). A case checks only what it reads out, so a fault in a routed netlist that the case does not reach passes (the register block also runs `dir_register_walk` and `dir_apb_in_reset`, each of which caught 10 of 12 random one-line faults drawn in the register RTL, against 9 for `dir_registers`). Checker binds that read inside the replaced unit are left out of its run. Verilator mishandles the ASAP7 flip-flop models, so those runs use the project's own flip-flop models. The `sbd_rsqrt` of the table generator (`IN_W` 44) has no layout unit, so its RTL always stays in place. |
-| Reset in the timing | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`, and the synchronous reset also reaches the write logic of the register block. Before placement the reset is timed with an ideal driver, because its tree is only built in layout. The worst path of the whole block (+0.5 ps) starts at `rst_n` with the block's 900 ps input delay and no tree delay, so the reset tree of a layout of the whole block has no room, and a unit sees the reset 1,400 ps into the cycle, which `act_output` misses by 1.9 ps before placement on its gated output. |
+| Reset in the timing | `s_axis_tx_tready`, `s_axis_obs_tready`, `m_dac_valid`, `m_dac_data` and `m_obs_sel` are ANDed with `rst_n` in `sbd_top_glue` and `sbd_act_output`, and `s_apb_pready` and `irq` in `sbd_regs`, and the synchronous reset also reaches the write logic of the register block. Before placement the reset is timed with an ideal driver, because its tree is only built in layout. The worst path of the whole block (+45.5 ps) starts at `rst_n` with the block's 900 ps input delay and no tree delay, so the reset tree of a layout of the whole block has no room, and a unit sees the reset 1,400 ps into the cycle, which `act_output` misses by 1.9 ps before placement on its gated output. |
 | Feedback transient during a verify | The verify checks that the feedback is steady over its 16 segments of 256 samples, so a gain step or dropout inside a verify capture before the commit is discarded and retried, and one after the commit rolls back at once (`loop_steady_*`, `loop_review_*`, `loop_guard_feedback_step`). Unsteady tries count in `DISCARD_UNSTEADY` alone. At the reset `STEADY_RHO` a -1 dB step that leaves fewer than about 105 samples of the window at the other gain is not caught, and a -1 dB step 96 samples into the first or last segment reads as steady (`loop_review_step_1db_*`). Strongly compressed tables also read as unsteady, so a chain started from poor tables can be skipped before the commit unless software raises or clears `STEADY_RHO` (adaptation description, Steadiness). |
 | Capture held by a distant commit point | A software commit whose point lies up to 2^31 - 1 beats ahead holds the capture of its chain back until the point passes (about 6.5 s), and in continuous mode the other chains wait meanwhile. A stop ends this wait, the hold-off between tries and the wait of generate for such a commit at once (`loop_guard_commit_wait`, `loop_edge_stop_holdoff`, `loop_guard_commit_stop`). |
 | Capture length not guarded | A capture longer than the 2,731-word buffers wraps the buffer address. The sequencer only asks for 2,731 or 1,454 beats. |
