@@ -138,8 +138,8 @@ set up a write of ``IRQ_ENABLE`` in cycle 499 and hold its access phase
 through the reset in cycles 500 to 502 and the wait state in cycle 503, so
 that it completes in cycle 504.
 
-Both benches power up with a reset of three cycles, or of ``N`` cycles (1 to
-16) with ``+init_reset=N``, and offer random transmit beats in it. ``run.py``
+Both benches power up with a reset of three cycles, or of ``N`` cycles with
+``+init_reset=N``, and offer random transmit beats in it. ``run.py``
 builds them with ``--x-assign unique --x-initial unique``, so every flop and
 RAM word starts at a value drawn from the Verilator seed. A top-level case
 takes its seed from its name (``+verilator+seed``), so a rerun repeats it
