@@ -117,9 +117,9 @@ OpenROAD flow and run outside CI.
 | ACLR after four iterations, worst chain and side | -45 dBc or better | -46.05 dBc (all chains -46.05 to -46.90 dBc) | `make test` (`loop_adapt`) |
 | ACLR after eight iterations, worst chain and side | -45 dBc or better, at most one rollback per chain after the fourth | -45.11 dBc (all chains -45.11 to -46.12 dBc), no rollback, no pivot failure | `make test` (`loop_adapt`) |
 | One iteration in the closed loop | 250,000 cycles or less | 233,502 cycles at most | `make test` (`loop_adapt`) |
-| RTL line and branch coverage | 90 % | 99.4 % lines, 99.1 % branches, 51 of 51 cover points | `make test COVERAGE=1` |
+| RTL line and branch coverage | 90 % | 99.3 % lines, 99.1 % branches, 51 of 51 cover points | `make test COVERAGE=1` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
-| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 26 min on 8 cores with a layout running beside it (lint 0:11, elab 0:11, formal 0:46, mutants 2:48, test 21:56, 103.5 CPU minutes in the test step), every case once, 200 passed and 1 known failure. Not run on 2 cores with the present tree; the earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
+| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 21 min on 8 cores, with a whole-block timing run beside it for its first 10 minutes (lint 0:12, elab 0:13, budget-check 0:15, formal 0:46, mutants 2:31, test 16:52, 121.2 CPU minutes in the test step), every case once, 225 passed and 1 known failure. Not run on 2 cores with the present tree; an earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
 | Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make -j formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
 | Whole block, ASAP7, 327.68 MHz, before placement, setup | no negative setup slack at either corner | +45.5 ps at the slow corner (from `rst_n` through the register block, the engine registers, the sequencer, the engine select and the correlator schedule into a correlator lane file), +1,139.3 ps at the fast corner, 3,924,282 cells, 537,503 um2 with 184 macros, with every layout unit kept as a module | `make synth-full` |
