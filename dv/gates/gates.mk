@@ -94,7 +94,7 @@ gates-check:
 	echo "$(CHECK): $(GATES_NETLISTS.$(CHECK))"
 	python3 dv/gates/boxes.py join $(GATES_NETLISTS.$(CHECK)) --plain $(GATES_PLAIN.$(CHECK)) \
 	  > $(GATES_DIR)/$(CHECK)/netlists.v
-	iverilog -g2005 -I rtl -I dv/gates -s $(GATES_BENCH) -o $(GATES_DIR)/$(CHECK)/sim.vvp \
+	iverilog -g2005 -I rtl -I dv/gates -I dv/tb -s $(GATES_BENCH) -o $(GATES_DIR)/$(CHECK)/sim.vvp \
 	  dv/gates/$(GATES_BENCH).v $(GATES_DIR)/$(CHECK)/netlists.v \
 	  $(GATES_SHELLS.$(CHECK):%=$(GATES_DIR)/$(CHECK)/%.v) $(GATES_CELLS) \
 	  > $(GATES_DIR)/$(CHECK)/compile.txt 2>&1 || { cat $(GATES_DIR)/$(CHECK)/compile.txt; \

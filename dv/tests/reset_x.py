@@ -40,7 +40,7 @@ def sources(netlists, cells):
 def compile_bench(files):
     """Error text of the compile, or None when it built."""
     os.makedirs(BUILD, exist_ok=True)
-    command = ["iverilog", "-g2005", "-I", "rtl", "-s", "tb_reset_x", "-o",
+    command = ["iverilog", "-g2005", "-I", "rtl", "-I", "dv/tb", "-s", "tb_reset_x", "-o",
                os.path.join(BUILD, "sim.vvp")] + files
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
