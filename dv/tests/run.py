@@ -287,21 +287,26 @@ def build(macros, name=None):
 
 # Simulation
 
-def simulate(item):
+def simulate(item, seed=None, init_reset=None, log_name="sim.log", kind="case"):
+    """One run of a generated case, as (name, error or None). The seed and the
+    power-on reset default to the case's own."""
     name, binary = item
     folder = os.path.join(CASES, name)
+    if init_reset is None:
+        with open(os.path.join(folder, "meta.txt")) as handle:
+            for line in handle:
+                key, _, value = line.partition(" ")
+                if key == "init_reset":
+                    init_reset = int(value)
     command = [binary, f"+case={folder}", "+verilator+rand+reset+2",
-               f"+verilator+seed+{case_seed(name)}", "+verilator+quiet"]
-    with open(os.path.join(folder, "meta.txt")) as handle:
-        for line in handle:
-            key, _, value = line.partition(" ")
-            if key == "init_reset":
-                command.append(f"+init_reset={int(value)}")
+               f"+verilator+seed+{case_seed(name) if seed is None else seed}", "+verilator+quiet"]
+    if init_reset is not None:
+        command.append(f"+init_reset={init_reset}")
     code, log, cpu, wall = run_timed(command, timeout=SIM_TIMEOUT, cwd=ROOT)
-    record_time("case", name, cpu, wall)
+    record_time(kind, name if log_name == "sim.log" else f"{name}/{log_name[:-4]}", cpu, wall)
     if code is None:
         return name, f"timeout after {SIM_TIMEOUT} s"
-    with open(os.path.join(folder, "sim.log"), "w") as handle:
+    with open(os.path.join(folder, log_name), "w") as handle:
         handle.write(log)
 
     lines = log.splitlines()
@@ -493,24 +498,11 @@ def short_power_on_reset():
         if name in failures or binary is None:
             failures[run_name] = failures.get(name, "testbench build failed")
             continue
-        folder = os.path.join(CASES, name)
-        command = [binary, f"+case={folder}", "+verilator+rand+reset+2",
-                   f"+verilator+seed+{seed}", "+verilator+quiet", f"+init_reset={length}"]
         # Timed apart from the top-level cases, because the suite's own time holds these runs
-        code, log, cpu, wall = run_timed(command, timeout=SIM_TIMEOUT, cwd=ROOT)
-        record_time("power_on", run_name, cpu, wall)
-        if code is None:
-            failures[run_name] = f"timeout after {SIM_TIMEOUT} s"
-            continue
-        with open(os.path.join(folder, f"sim_init_reset_{length}_seed_{seed}.log"), "w") as handle:
-            handle.write(log)
-        lines = log.splitlines()
-        if code == 0 and f"PASS {name}" in lines:
-            continue
-        errors = [line.split(" ", 2)[2] if line.count(" ") >= 2 else "failed"
-                  for line in lines if line.startswith("FAIL ")]
-        errors += [line.strip() for line in lines if "%Error" in line or "Assertion" in line]
-        failures[run_name] = errors[0] if errors else f"exit code {code} without a verdict"
+        _, error = simulate((name, binary), seed, length,
+                            f"sim_init_reset_{length}_seed_{seed}.log", "power_on")
+        if error:
+            failures[run_name] = error
     return 1 if verdicts(names, failures) else 0
 
 
