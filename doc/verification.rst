@@ -876,7 +876,7 @@ checks what the specification does fix and prints what it observes.
        ``stop_verify_last_try``, ``stop_verify_align_fail``
    * - Mode, mask or chain written during an iteration
      - Sequencer
-     - ``control_mask_mode``, ``edge_mode_switch``
+     - ``control_mask_mode``, ``edge_mode_switch``, ``edge_round_switch``
    * - Engine settings written during an iteration
      - Engine settings
      - ``edge_mode_switch`` and ``edge_engine_commit_beat`` (``MU``),
@@ -937,6 +937,13 @@ The cases below are each a suite of ``run.py`` like the other edge cases.
        then runs one single iteration on the new chain and stays idle.
        ``MU`` 0 written in the capture of the first iteration makes its
        pending vector equal to the current one
+   * - ``edge_round_switch``
+     - a continuous round on chains 0 and 1, where chain 0 is skipped, is
+       switched in the capture of chain 1 to a single iteration on chain 3
+       (skipped) and then on chain 2 (not skipped). ``SEQ_STATUS[19:16]``
+       reads 0b0001 while the single iteration runs, and 0b1000 and zero
+       after it. Without a switch, a round on chains 0, 1 and 3 shows
+       0b1001 after the wrap to chain 0
 
 ``edge_stop_idle`` also reads ``SEQ_STATUS`` every other cycle from early in
 verify after to past the end of the iteration, and checks in every read that

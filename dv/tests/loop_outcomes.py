@@ -908,6 +908,106 @@ def check_mode_switch(groups, check, windows):
           == 0, f"SEQ_STATUS {later:08x} {SWITCH_IDLE_LOOK} cycles after the single iteration")
 
 
+# Round end at a switch from continuous to single mode
+
+# Chains 0 and 3 transmit nothing, so their one try is discarded for low power
+# and the chain is skipped. On chains 1 and 2 the delay search fails, which
+# ends the iteration without a skip.
+ROUND_QUIET = (0, 3)
+ROUND_RETRY = 64 << H.SBD_RETRY_HOLDOFF_SHIFT | 1
+ROUND_SETTLE = 100
+ROUND_MASK = 0b0011
+ROUND_RUNNING = 1
+ROUND_LAP_MASK = 0b1011
+# Single-mode chain written in the capture of chain 1, and the skip field read
+# in that capture, in the capture of the single iteration and after it
+ROUND_SWITCHES = (("to_skipped", 3, (0b0000, 0b0001, 0b1000)),
+                  ("to_aligned", 2, (0b1000, 0b0001, 0b0000)))
+# Without a switch: in the capture of chain 3, in that of chain 0 after the
+# wrap, and after idle mode has ended that iteration
+ROUND_LAP_FIELDS = (0b0000, 0b1001, 0b0001)
+ROUND_EVENTS = H.SBD_IRQ_SKIPPED | H.SBD_IRQ_ALIGN_FAIL
+ROUND_LOW_POWER = {"to_skipped": 2, "to_aligned": 1, "lap": 3}
+
+
+def round_stimulus(chain):
+    beats, valid = loop.stimulus(chain)
+    if chain in ROUND_QUIET:
+        beats = np.zeros_like(beats)
+    return beats, valid
+
+
+def wait_chain_step(script, tag, name, chain, step):
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_STEP_MASK | H.SBD_SEQ_STATUS_CHAIN_MASK,
+                chain << H.SBD_SEQ_STATUS_CHAIN_SHIFT | step, lc.ITER_TIMEOUT, label=(tag, name))
+
+
+def round_end(script, tag):
+    script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.ITER_TIMEOUT,
+                label=(tag, "idle"))
+    script.read(H.SBD_REG_SEQ_STATUS, label=(tag, "status"))
+    script.read(H.SBD_REG_IRQ_STATUS, label=(tag, "irq"))
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+    for name, addr in li.DISCARDS.items():
+        script.read(addr, label=(tag, name))
+        script.write(addr, MAX32)
+
+
+def round_switch_script():
+    script = loop.Script()
+    lr.configure(script)
+    script.write(H.SBD_REG_ALIGN_RATIO, li.ALIGN_RATIO_MAX)
+    script.write(H.SBD_REG_RETRY, ROUND_RETRY)
+    script.write(H.SBD_REG_SETTLE, ROUND_SETTLE)
+    script.write(H.SBD_REG_IRQ_STATUS, MAX32)
+
+    # Chain 0 skipped, then single mode on a higher chain written while chain 1 runs
+    for tag, chain, _ in ROUND_SWITCHES:
+        script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS
+                     | ROUND_MASK << H.SBD_SEQ_CTRL_MASK_SHIFT)
+        script.write(H.SBD_REG_SEQ_CMD, START)
+        wait_chain_step(script, tag, "running", ROUND_RUNNING, H.SBD_STEP_CAPTURE)
+        script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE
+                     | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
+        wait_chain_step(script, tag, "single", chain, H.SBD_STEP_CAPTURE)
+        round_end(script, tag)
+
+    # No switch: the round ends at the wrap to chain 0, and idle mode ends the next one
+    tag = "lap"
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS
+                 | ROUND_LAP_MASK << H.SBD_SEQ_CTRL_MASK_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, START)
+    wait_chain_step(script, tag, "last", 3, H.SBD_STEP_CAPTURE)
+    wait_chain_step(script, tag, "wrapped", 0, H.SBD_STEP_CAPTURE)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_IDLE)
+    round_end(script, tag)
+    return script
+
+
+def check_round_switch(groups, check, windows):
+    def skip_field(value):
+        return field(value, H.SBD_SEQ_STATUS_SKIP_MASK, H.SBD_SEQ_STATUS_SKIP_SHIFT)
+
+    runs = [(tag, ("running", "single", "status"), fields) for tag, _, fields in ROUND_SWITCHES]
+    runs.append(("lap", ("last", "wrapped", "status"), ROUND_LAP_FIELDS))
+    for tag, names, fields in runs:
+        regs = groups[tag]["regs"]
+        for name, want in zip(names, fields):
+            got = skip_field(regs[name])
+            check(f"{tag}/skip_field_{name}", got == want,
+                  f"SEQ_STATUS {regs[name]:08x}, SEQ_STATUS[19:16] {got:04b}, want {want:04b}")
+        status = regs["status"]
+        check(f"{tag}/idle", status & (H.SBD_SEQ_STATUS_BUSY | H.SBD_SEQ_STATUS_STOP
+                                       | H.SBD_SEQ_STATUS_STEP_MASK) == 0,
+              f"SEQ_STATUS {status:08x}")
+
+        # One low-power discard per quiet chain, so the other chains were not skipped
+        bits = regs["irq"] & li.ENGINE
+        check(f"{tag}/events", bits == ROUND_EVENTS,
+              f"got {li.names(bits)}, want {li.names(ROUND_EVENTS)}")
+        li.check_discards(check, tag, regs, {"lowpwr": ROUND_LOW_POWER[tag]})
+
+
 # COMMIT_BEAT written while the engine commits on the chain
 
 BEAT_CHAIN = 2
@@ -992,12 +1092,14 @@ CASES = {
     "edge_init_access": (init_access_script, check_init_access),
     "edge_stop_holdoff": (stop_holdoff_script, lambda script: check_stop_holdoff),
     "edge_mode_switch": (mode_switch_script, lambda script: check_mode_switch),
+    "edge_round_switch": (round_switch_script, lambda script: check_round_switch,
+                          round_stimulus),
     "edge_engine_commit_beat": (engine_beat_script, lambda script: check_engine_beat),
 }
 
 
 def run_case(binary, name):
-    make_script, make_checker = CASES[name]
+    make_script, make_checker, *stimulus = CASES[name]
     script = make_script()
     checker = make_checker(script)
 
@@ -1006,7 +1108,7 @@ def run_case(binary, name):
         script.folder = folder
         checker(groups, check, dict(zip(script.dump_tags, loop.read_dumps(folder))))
 
-    return lc.run_script(binary, name, script, analyse)
+    return lc.run_script(binary, name, script, analyse, *stimulus)
 
 
 if __name__ == "__main__":

@@ -362,6 +362,8 @@ SUITES = {
                                "edge_stop_holdoff"],
     "loop_edge_mode_switch": [sys.executable, "dv/tests/loop_outcomes.py", "--only",
                               "edge_mode_switch"],
+    "loop_edge_round_switch": [sys.executable, "dv/tests/loop_outcomes.py", "--only",
+                               "edge_round_switch"],
     "loop_edge_engine_commit_beat": [sys.executable, "dv/tests/loop_outcomes.py", "--only",
                                      "edge_engine_commit_beat"],
     "loop_boundary_mem_read": [sys.executable, "dv/tests/loop_boundary.py", "--only",
