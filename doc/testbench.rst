@@ -204,6 +204,16 @@ steadiness calibration is the same two undisturbed iterations for each of
 the eight cases that place a disturbance, so sharing it saves about 500 CPU
 seconds in the coverage build.
 
+A closed-loop suite run with ``--macros`` (or with ``SBD_LOOP_MACROS=1`` in
+its environment) builds ``tb_loop`` from ``rtl/sbd_asap7.f`` and the macro
+models in ``dv/macros`` instead, in ``build/loop_asap7``, with its cases below
+``build/loop_asap7/cases``. The suite ``loop_asap7_buffers`` of ``make test``
+runs the case ``buffers_whole`` (verification plan, Adaptation cases) in this
+build, so the tiling of the capture buffers into RAM macros is simulated in
+the closed loop. No other suite uses it, which keeps the extra cost of the
+macro build to one bench build (about 150 CPU seconds without ``ccache``
+hits) and one run of about 20 CPU seconds.
+
 When ``ccache`` is installed, every build compiles through it with paths
 taken relative to the tree. A bench is built once per run, so the cache pays
 off in the mutant copies, whose C++ differs only where the fault is, and on

@@ -345,6 +345,27 @@ The cases after ``loop_adapt`` form the suite ``adapt_checks``
    * - ``commit_during_capture``
      - a software commit is held until the capture window has passed
 
+The case ``buffers_whole`` (``dv/tests/loop_buffers.py``) runs in the ASAP7
+macro build of the closed-loop bench as the suite ``loop_asap7_buffers``,
+where each capture buffer is 11 rows of 256 items in RAM macros. Chain 1
+runs one single iteration with ``SETTLE`` at 100 and one try, and a stop
+written 20,000 cycles after the start, inside correlate, ends it once the
+accumulators are complete. The stop needs no wait on a step, so an
+iteration that fails early still leaves the reads to be checked. All 8,193
+words of memories 0 and 1 are then read. From the cycle ``M`` in which
+``m_obs_sel`` took the chain, the first captured beat is on ``m_dac_data``
+in cycle ``M + SETTLE + 20`` (interface specification, Observation
+stream), so every ``z`` word must equal the dumped ``m_dac_data`` of its
+cycle and every ``y`` word the 14-bit fields of ``s_axis_obs_tdata`` in the
+same cycle, packed as the adaptation description gives (Capture, Buffers).
+A wrong word is reported with its item row. The alignment results and
+the accumulators are then matched to the adaptation model as in
+``adapt_accumulators``, which shows that align and correlate streamed the
+same words as software read. With the row select of the macro tiling in
+``sbd_ram_sp`` registered on a low enable instead of a high one, 7,425
+``z`` words and 7,680 ``y`` words read back wrong, and the alignment,
+receiver delay and accumulator checks fail as well.
+
 Formal proofs
 -------------
 

@@ -18,7 +18,10 @@ import numpy as np
 # module, so run.py names the root it started the suite in
 ROOT = os.environ.get("SBD_TEST_ROOT") or os.path.abspath(
     os.path.join(os.path.dirname(__file__), "..", ".."))
-BUILD = os.path.join(ROOT, "build", "loop")
+# SBD_LOOP_MACROS=1 (or --macros) builds the bench from the ASAP7 macro build of
+# the RTL and the macro models, with its own folder for the binary and the cases
+MACROS = bool(os.environ.get("SBD_LOOP_MACROS"))
+BUILD = os.path.join(ROOT, "build", "loop_asap7" if MACROS else "loop")
 sys.path[:0] = [os.path.join(ROOT, "dv", "model"), os.path.join(ROOT, "dv", "tests")]
 
 import sbd_aclr as sa  # noqa: E402
@@ -298,13 +301,23 @@ CASES = {
 
 # Build and run
 
+def use_macros():
+    global MACROS, BUILD
+    MACROS = True
+    BUILD = os.path.join(ROOT, "build", "loop_asap7")
+    os.environ["SBD_LOOP_MACROS"] = "1"
+
+
 def build():
     """The closed-loop bench with the irq monitor, shared by every closed-loop suite."""
     # Suites start side by side, so the first one builds and the others wait for it
     os.makedirs(BUILD, exist_ok=True)
     with open(os.path.join(BUILD, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        sources = ["-f", "rtl/sbd.f"] + sorted(glob.glob("dv/checkers/*.sv", root_dir=ROOT))
+        sources = ["-f", "rtl/sbd_asap7.f" if MACROS else "rtl/sbd.f"]
+        if MACROS:
+            sources += sorted(glob.glob("dv/macros/*.v", root_dir=ROOT))
+        sources += sorted(glob.glob("dv/checkers/*.sv", root_dir=ROOT))
         sources += ["dv/tb/tb_pa.sv", "dv/tb/tb_orx.sv", "dv/tb/tb_loop.sv", "dv/tb/tb_irq_log.sv",
                     "dv/tb/tb_solver_log.sv"]
         # Measured on one iteration of 250,000 cycles: -O1 runs ten times faster than
@@ -332,7 +345,7 @@ def simulate(binary, folder, name, plusargs=(), timeout=SIM_TIMEOUT):
     command = [binary, f"+case={folder}", "+verilator+rand+reset+2", "+verilator+seed+7",
                "+verilator+quiet", *plusargs]
     code, log, cpu, elapsed = run.run_timed(command, timeout=timeout, cwd=ROOT)
-    run.record_time("loop", name, cpu, elapsed)
+    run.record_time("loop", f"{name}/asap7" if MACROS else name, cpu, elapsed)
     if code is None:
         log = f"FAIL {name} timeout after {timeout} s\n"
     with open(os.path.join(folder, "sim.log"), "w") as handle:
@@ -383,10 +396,14 @@ def case_arguments(parser, cases):
                         help="run this case only, can be repeated")
     parser.add_argument("--skip", choices=sorted(cases), action="append", default=[],
                         help="leave this case out, can be repeated")
+    parser.add_argument("--macros", action="store_true",
+                        help="run in the ASAP7 macro build of the bench")
     return parser
 
 
 def chosen(args, cases):
+    if args.macros:
+        use_macros()
     return [name for name in args.only or cases if name not in args.skip]
 
 
@@ -645,7 +662,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("cases", nargs="*", default=["baseline"], choices=sorted(CASES),
                         help="cases to run, baseline by default")
-    return run_cases(parser.parse_args().cases, run_case)
+    parser.add_argument("--macros", action="store_true",
+                        help="run in the ASAP7 macro build of the bench")
+    args = parser.parse_args()
+    if args.macros:
+        use_macros()
+    return run_cases(args.cases, run_case)
 
 
 if __name__ == "__main__":

@@ -380,6 +380,7 @@ SUITES = {
     "loop_soak_6007": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_6007"],
     "loop_soak_1065": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_1065"],
     "loop_soak_2068": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_2068"],
+    "loop_asap7_buffers": [sys.executable, "dv/tests/loop_buffers.py", "--macros"],
 }
 
 # The CFR target records run as four suites of eight, one per record group of cases_cfr.py
