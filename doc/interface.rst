@@ -601,7 +601,11 @@ round ends with the iteration after which the sequencer goes idle or moves
 to a chain with a number that is not higher. In single mode every iteration
 is a round of its own, so the field shows the chain of the last iteration
 only if that iteration was skipped, and an iteration that was not skipped
-clears it.
+clears it. When ``SEQ_CTRL`` is switched from continuous to single mode
+during an iteration, the round ends with that iteration, whatever the
+number of the single-mode chain. For example, with chain 0 skipped and a
+switch to chain 3 written while chain 1 runs, the field reads 0b0001 from
+the end of the iteration on chain 1 until the end of the one on chain 3.
 
 Engine access rules
 ~~~~~~~~~~~~~~~~~~~
