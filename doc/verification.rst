@@ -361,10 +361,14 @@ same cycle, packed as the adaptation description gives (Capture, Buffers).
 A wrong word is reported with its item row. The alignment results and
 the accumulators are then matched to the adaptation model as in
 ``adapt_accumulators``, which shows that align and correlate streamed the
-same words as software read. With the row select of the macro tiling in
-``sbd_ram_sp`` registered on a low enable instead of a high one, 7,425
+same words as software read. Under the deliberate test bug of row ``r01``
+of the mutant table, where the row select of the macro tiling in
+``sbd_ram_sp`` is registered on a low enable instead of a high one, 7,425
 ``z`` words and 7,680 ``y`` words read back wrong, and the alignment,
-receiver delay and accumulator checks fail as well.
+receiver delay and accumulator checks fail as well. The case runs only in
+the macro build, and only the capture buffers and the correlator results
+are macros on its path. The solver matrix, actuator tables and CFR delay
+lines of the macro build are not simulated by ``make test``.
 
 Formal proofs
 -------------
@@ -964,7 +968,9 @@ The cases below are each a suite of ``run.py`` like the other edge cases.
        (skipped) and then on chain 2 (not skipped). ``SEQ_STATUS[19:16]``
        reads 0b0001 while the single iteration runs, and 0b1000 and zero
        after it. Without a switch, a round on chains 0, 1 and 3 shows
-       0b1001 after the wrap to chain 0
+       0b1001 after the wrap to chain 0, and a continuous round on chain 3
+       alone ends with each iteration, so the field reads 0b1000 in the
+       capture of the second one
 
 ``edge_stop_idle`` also reads ``SEQ_STATUS`` every other cycle from early in
 verify after to past the end of the iteration, and checks in every read that

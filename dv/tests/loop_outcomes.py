@@ -926,8 +926,15 @@ ROUND_SWITCHES = (("to_skipped", 3, (0b0000, 0b0001, 0b1000)),
 # Without a switch: in the capture of chain 3, in that of chain 0 after the
 # wrap, and after idle mode has ended that iteration
 ROUND_LAP_FIELDS = (0b0000, 0b1001, 0b0001)
-ROUND_EVENTS = H.SBD_IRQ_SKIPPED | H.SBD_IRQ_ALIGN_FAIL
-ROUND_LOW_POWER = {"to_skipped": 2, "to_aligned": 1, "lap": 3}
+# One chain in the mask: every iteration is a round. Read after the first
+# skip, in the capture of the second iteration and after idle mode
+ROUND_ALONE_MASK = 0b1000
+ROUND_ALONE_FIELDS = (0b0001, 0b1000, 0b1000)
+ROUND_EVENTS = {"to_skipped": H.SBD_IRQ_SKIPPED | H.SBD_IRQ_ALIGN_FAIL,
+                "to_aligned": H.SBD_IRQ_SKIPPED | H.SBD_IRQ_ALIGN_FAIL,
+                "lap": H.SBD_IRQ_SKIPPED | H.SBD_IRQ_ALIGN_FAIL,
+                "alone": H.SBD_IRQ_SKIPPED}
+ROUND_LOW_POWER = {"to_skipped": 2, "to_aligned": 1, "lap": 3, "alone": 2}
 
 
 def round_stimulus(chain):
@@ -981,6 +988,18 @@ def round_switch_script():
     wait_chain_step(script, tag, "wrapped", 0, H.SBD_STEP_CAPTURE)
     script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_IDLE)
     round_end(script, tag)
+
+    # One chain: the round ends with every iteration, not only at idle
+    tag = "alone"
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS
+                 | ROUND_ALONE_MASK << H.SBD_SEQ_CTRL_MASK_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, START)
+    wait_chain_step(script, tag, "first", 3, H.SBD_STEP_CAPTURE)
+    script.wait(H.SBD_REG_IRQ_STATUS, H.SBD_IRQ_SKIPPED, 0, lc.ITER_TIMEOUT, not_equal=True,
+                label=(tag, "skipped"))
+    wait_chain_step(script, tag, "again", 3, H.SBD_STEP_CAPTURE)
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_IDLE)
+    round_end(script, tag)
     return script
 
 
@@ -990,6 +1009,7 @@ def check_round_switch(groups, check, windows):
 
     runs = [(tag, ("running", "single", "status"), fields) for tag, _, fields in ROUND_SWITCHES]
     runs.append(("lap", ("last", "wrapped", "status"), ROUND_LAP_FIELDS))
+    runs.append(("alone", ("first", "again", "status"), ROUND_ALONE_FIELDS))
     for tag, names, fields in runs:
         regs = groups[tag]["regs"]
         for name, want in zip(names, fields):
@@ -1001,10 +1021,10 @@ def check_round_switch(groups, check, windows):
                                        | H.SBD_SEQ_STATUS_STEP_MASK) == 0,
               f"SEQ_STATUS {status:08x}")
 
-        # One low-power discard per quiet chain, so the other chains were not skipped
+        # One low-power discard per skipped iteration, so no other chain was skipped
         bits = regs["irq"] & li.ENGINE
-        check(f"{tag}/events", bits == ROUND_EVENTS,
-              f"got {li.names(bits)}, want {li.names(ROUND_EVENTS)}")
+        check(f"{tag}/events", bits == ROUND_EVENTS[tag],
+              f"got {li.names(bits)}, want {li.names(ROUND_EVENTS[tag])}")
         li.check_discards(check, tag, regs, {"lowpwr": ROUND_LOW_POWER[tag]})
 
 
