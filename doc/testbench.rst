@@ -214,6 +214,16 @@ the closed loop. No other suite uses it, which keeps the extra cost of the
 macro build to one bench build (about 150 CPU seconds without ``ccache``
 hits) and one run of about 20 CPU seconds.
 
+The models in ``dv/macros`` follow the pins and the one-cycle registered
+read of the fakeram7 and fakeregfile macros of the ASAP7 platform, with a
+read-first order. They also hold the read word while the enable is low, and
+the RTL relies on that, because the capture stream takes two of the three
+samples of a word from the held output. The platform's Verilog model of
+``fakeram7_256x32`` instead drives X in a cycle without ``ce_in`` and ORs
+the written word into the old one, and the LEF and Liberty files of the
+macros state neither behaviour, so the hold is an assumption of the macro
+build (README, known issues).
+
 When ``ccache`` is installed, every build compiles through it with paths
 taken relative to the tree. A bench is built once per run, so the cache pays
 off in the mutant copies, whose C++ differs only where the fault is, and on
@@ -298,6 +308,12 @@ check of its test and is counted as killed. A build error is reported before
 any check, so it is never taken for a kill. The copies build with one C++
 file per Verilator output file (``--output-groups 0``) instead of one per
 build job, so ``ccache`` recompiles only the files that the fault changed.
+
+Rows ``r01`` and ``r02`` of the table were not drawn. They are faults that
+passed every test of an earlier tree, one in the macro tiling of the capture
+buffers and one in the round end of the sequencer, and they stay in the
+table with the suites that kill them (``loop_asap7_buffers`` and
+``loop_edge_round_switch``), so every run of ``make mutants`` repeats both.
 
 Power amplifier
 ---------------
