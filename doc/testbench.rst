@@ -219,10 +219,9 @@ read of the fakeram7 and fakeregfile macros of the ASAP7 platform, with a
 read-first order. They also hold the read word while the enable is low, and
 the RTL relies on that, because the capture stream takes two of the three
 samples of a word from the held output. The platform's Verilog model of
-``fakeram7_256x32`` instead drives X in a cycle without ``ce_in`` and ORs
-the written word into the old one, and the LEF and Liberty files of the
-macros state neither behaviour, so the hold is an assumption of the macro
-build (README, known issues).
+``fakeram7_256x32`` instead drives X in a cycle without ``ce_in``, and the
+LEF and Liberty files of the macros give no rule for it, so the hold is an
+assumption of the macro build (README, known issues).
 
 When ``ccache`` is installed, every build compiles through it with paths
 taken relative to the tree. A bench is built once per run, so the cache pays
@@ -309,11 +308,10 @@ any check, so it is never taken for a kill. The copies build with one C++
 file per Verilator output file (``--output-groups 0``) instead of one per
 build job, so ``ccache`` recompiles only the files that the fault changed.
 
-Rows ``r01`` and ``r02`` of the table were not drawn. They are faults that
-passed every test of an earlier tree, one in the macro tiling of the capture
-buffers and one in the round end of the sequencer, and they stay in the
-table with the suites that kill them (``loop_asap7_buffers`` and
-``loop_edge_round_switch``), so every run of ``make mutants`` repeats both.
+Rows ``r01`` and ``r02`` of the table were chosen by hand, not drawn. One
+is in the macro tiling of the capture buffers and one in the round end of
+the sequencer, and they run against ``loop_asap7_buffers`` and
+``loop_edge_round_switch``.
 
 Power amplifier
 ---------------

@@ -365,10 +365,10 @@ same words as software read. Under the deliberate test bug of row ``r01``
 of the mutant table, where the row select of the macro tiling in
 ``sbd_ram_sp`` is registered on a low enable instead of a high one, 7,425
 ``z`` words and 7,680 ``y`` words read back wrong, and the alignment,
-receiver delay and accumulator checks fail as well. The case runs only in
-the macro build, and only the capture buffers and the correlator results
-are macros on its path. The solver matrix, actuator tables and CFR delay
-lines of the macro build are not simulated by ``make test``.
+receiver delay and accumulator checks fail as well. The actuator tables
+and CFR delay lines are macros on the path too, but their output is both
+the stimulus and the expected ``z``, so the case does not check them. It
+stops in correlate, so the solver matrix is not reached.
 
 Formal proofs
 -------------
