@@ -150,9 +150,14 @@ def main():
     os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     tally = {}
     selected = [row for row in rows() if not args.only or row[0] in args.only]
-    # The closed-loop rows build the largest bench, so they start first
-    order = sorted(selected, key=lambda row: FIRST.index(row[6].partition(":")[0])
-                   if row[6].partition(":")[0] in FIRST else len(FIRST))
+    # The closed-loop rows build the largest bench, so they start first, with
+    # the rows whose test is a closed-loop suite of run.py
+    def rank(row):
+        kind, _, name = row[6].partition(":")
+        kind = "loop" if name.startswith("loop_") else kind
+        return FIRST.index(kind) if kind in FIRST else len(FIRST)
+
+    order = sorted(selected, key=rank)
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         results = dict(zip((row[0] for row in order), pool.map(timed_run, order)))
     for row in selected:
