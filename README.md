@@ -119,7 +119,7 @@ OpenROAD flow and run outside CI.
 | One iteration in the closed loop | 250,000 cycles or less | 233,502 cycles at most | `make test` (`loop_adapt`) |
 | RTL line and branch coverage | 90 % | 99.3 % lines, 99.1 % branches, 51 of 51 cover points | `make test COVERAGE=1` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived, and the 2 rows chosen by hand killed | `make mutants` |
-| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 21 min on 8 cores, with a whole-block timing run beside it for its first 10 minutes (lint 0:12, elab 0:13, budget-check 0:15, formal 0:46, mutants 2:31, test 16:52, 121.2 CPU minutes in the test step), every case once, 225 passed and 1 known failure. Not run on 2 cores with the present tree; an earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
+| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 32 min on 8 cores (lint 0:16, elab 0:18, budget-check 0:24, formal 1:00, mutants 4:33, test 25:50, 184.9 CPU minutes in the test step), every case once, 227 passed and 1 known failure. This machine ran the unchanged steps 30 to 60 % slower than the one of the earlier 21-minute run (lint 0:12, elab 0:13, budget-check 0:15, test 121.2 CPU minutes), and `loop_adapt` took 973 CPU seconds against about 660. Not run on 2 cores with the present tree; an earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
 | Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make -j formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
 | Whole block, ASAP7, 327.68 MHz, before placement, setup | no negative setup slack at either corner | +45.5 ps at the slow corner (from `rst_n` through the register block, the engine registers, the sequencer, the engine select and the correlator schedule into a correlator lane file), +1,139.3 ps at the fast corner, 3,924,282 cells, 537,503 um2 with 184 macros, with every layout unit kept as a module | `make synth-full` |
