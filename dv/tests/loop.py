@@ -21,7 +21,13 @@ ROOT = os.environ.get("SBD_TEST_ROOT") or os.path.abspath(
 # SBD_LOOP_MACROS=1 (or --macros) builds the bench from the ASAP7 macro build of
 # the RTL and the macro models, with its own folder for the binary and the cases
 MACROS = bool(os.environ.get("SBD_LOOP_MACROS"))
-BUILD = os.path.join(ROOT, "build", "loop_asap7" if MACROS else "loop")
+
+
+def build_folder():
+    return os.path.join(ROOT, "build", "loop_asap7" if MACROS else "loop")
+
+
+BUILD = build_folder()
 sys.path[:0] = [os.path.join(ROOT, "dv", "model"), os.path.join(ROOT, "dv", "tests")]
 
 import sbd_aclr as sa  # noqa: E402
@@ -304,7 +310,7 @@ CASES = {
 def use_macros():
     global MACROS, BUILD
     MACROS = True
-    BUILD = os.path.join(ROOT, "build", "loop_asap7")
+    BUILD = build_folder()
     os.environ["SBD_LOOP_MACROS"] = "1"
 
 

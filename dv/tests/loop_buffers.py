@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Capture buffers read back whole after one iteration, against the DAC and receiver beats."""
-import os
 import sys
 
 import loop
+import loop_capture as lcap
 import loop_cases as lc
 from cases_header import load_header
 
@@ -58,23 +58,12 @@ def buffers_script():
 
 def dac_words(folder):
     """m_dac_data of the chain by cycle, as (valid, 96-bit word), from the dump window."""
-    beats = {}
-    with open(os.path.join(folder, "dump.txt")) as handle:
-        for line in handle:
-            fields = line.split()
-            if fields[0] != "window":
-                beats[int(fields[0])] = (int(fields[1]), int(fields[2], 16))
-    return beats
-
-
-def obs_words(folder):
-    with open(os.path.join(folder, "obs.txt")) as handle:
-        return {int(cycle): int(data, 16) for cycle, _, data in map(str.split, handle)}
-
-
-def selects(folder):
-    with open(os.path.join(folder, "obs_sel.txt")) as handle:
-        return [tuple(int(field) for field in line.split()) for line in handle]
+    window = loop.read_dumps(folder)[0]
+    valid, dac, _ = window["chains"][CHAIN]
+    halves = (dac[..., 0] & 0xFFFF) | (dac[..., 1] & 0xFFFF) << 16
+    return {window["start"] + n: (int(valid[n]), sum(int(halves[n, lane]) << (32 * lane)
+                                                     for lane in range(3)))
+            for n in range(len(valid))}
 
 
 # Expected words
@@ -83,12 +72,12 @@ def words_of(item):
     return [(item >> (32 * k)) & MAX32 for k in range(3)]
 
 
-def y_item(tdata):
+def y_item(samples):
     """Three 14-bit I and Q pairs, lane 0 in the low 28 bits, I below Q."""
     item = 0
-    for lane in range(3):
-        i = (tdata >> (32 * lane)) & 0x3FFF
-        q = (tdata >> (32 * lane + 16)) & 0x3FFF
+    for lane, sample in enumerate(samples):
+        i = int(sample.real) & 0x3FFF
+        q = int(sample.imag) & 0x3FFF
         item |= (q << 14 | i) << (28 * lane)
     return item
 
@@ -120,14 +109,14 @@ def check_buffers(script):
               f"SEQ_STATUS {regs['status']:08x}")
 
         # First beat of the main capture on m_dac_data in cycle M + SETTLE + 20
-        taken = [cycle for cycle, chain in selects(folder) if chain == CHAIN]
+        taken = [cycle for cycle, chain in lcap.read_selects(folder) if chain == CHAIN]
         check(f"{TAG}/select", len(taken) == 1, f"m_obs_sel took chain {CHAIN} in cycles {taken}")
         if len(taken) != 1:
             return
         first = taken[0] + SETTLE + 20
         cycles = range(first, first + ITEMS)
         dac = dac_words(folder)
-        obs = obs_words(folder)
+        obs = lcap.read_obs(folder)
         dumped = all(cycle in dac and cycle in obs for cycle in cycles)
         check(f"{TAG}/window_in_dump", dumped, f"capture in cycles {first} to {cycles[-1]}")
         if not dumped:
@@ -135,7 +124,7 @@ def check_buffers(script):
         check(f"{TAG}/dac_valid", all(dac[cycle][0] for cycle in cycles))
 
         want_z = [word for cycle in cycles for word in words_of(dac[cycle][1])]
-        want_y = [word for cycle in cycles for word in words_of(y_item(obs[cycle]))]
+        want_y = [word for cycle in cycles for word in words_of(y_item(obs[cycle][1]))]
         compare_words(check, f"{TAG}/z_is_dac", group["words"][lc.MEM_Z], want_z, first)
         compare_words(check, f"{TAG}/y_is_obs", group["words"][lc.MEM_Y], want_y, first)
 
