@@ -949,6 +949,11 @@ def wait_chain_step(script, tag, name, chain, step):
                 chain << H.SBD_SEQ_STATUS_CHAIN_SHIFT | step, lc.ITER_TIMEOUT, label=(tag, name))
 
 
+def start_continuous(script, mask):
+    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS | mask << H.SBD_SEQ_CTRL_MASK_SHIFT)
+    script.write(H.SBD_REG_SEQ_CMD, START)
+
+
 def round_end(script, tag):
     script.wait(H.SBD_REG_SEQ_STATUS, H.SBD_SEQ_STATUS_BUSY, 0, lc.ITER_TIMEOUT,
                 label=(tag, "idle"))
@@ -970,9 +975,7 @@ def round_switch_script():
 
     # Chain 0 skipped, then single mode on a higher chain written while chain 1 runs
     for tag, chain, _ in ROUND_SWITCHES:
-        script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS
-                     | ROUND_MASK << H.SBD_SEQ_CTRL_MASK_SHIFT)
-        script.write(H.SBD_REG_SEQ_CMD, START)
+        start_continuous(script, ROUND_MASK)
         wait_chain_step(script, tag, "running", ROUND_RUNNING, H.SBD_STEP_CAPTURE)
         script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_SINGLE
                      | chain << H.SBD_SEQ_CTRL_CHAIN_SHIFT)
@@ -981,9 +984,7 @@ def round_switch_script():
 
     # No switch: the round ends at the wrap to chain 0, and idle mode ends the next one
     tag = "lap"
-    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS
-                 | ROUND_LAP_MASK << H.SBD_SEQ_CTRL_MASK_SHIFT)
-    script.write(H.SBD_REG_SEQ_CMD, START)
+    start_continuous(script, ROUND_LAP_MASK)
     wait_chain_step(script, tag, "last", 3, H.SBD_STEP_CAPTURE)
     wait_chain_step(script, tag, "wrapped", 0, H.SBD_STEP_CAPTURE)
     script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_IDLE)
@@ -991,9 +992,7 @@ def round_switch_script():
 
     # One chain: the round ends with every iteration, not only at idle
     tag = "alone"
-    script.write(H.SBD_REG_SEQ_CTRL, H.SBD_SEQ_MODE_CONTINUOUS
-                 | ROUND_ALONE_MASK << H.SBD_SEQ_CTRL_MASK_SHIFT)
-    script.write(H.SBD_REG_SEQ_CMD, START)
+    start_continuous(script, ROUND_ALONE_MASK)
     wait_chain_step(script, tag, "first", 3, H.SBD_STEP_CAPTURE)
     script.wait(H.SBD_REG_IRQ_STATUS, H.SBD_IRQ_SKIPPED, 0, lc.ITER_TIMEOUT, not_equal=True,
                 label=(tag, "skipped"))
