@@ -98,7 +98,21 @@ module sbd_ram_1r1w #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PAD_W-1:0] rd_data_pad = rd_data_row[rd_row_reg];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign rd_data = rd_data_pad[WIDTH-1:0];
+
+      // Held read word
+      // The macros do not hold rdata_out over an edge with ren_in low, so we
+      // keep the last word read and return it until the next enabled edge.
+      reg rd_en_reg;
+      reg [WIDTH-1:0] hold_reg;
+
+      always @(posedge clk) begin
+        rd_en_reg <= rd_en;
+        if (rd_en_reg) begin
+          hold_reg <= rd_data_pad[WIDTH-1:0];
+        end
+      end
+
+      assign rd_data = rd_en_reg ? rd_data_pad[WIDTH-1:0] : hold_reg;
     end else begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_reg;

@@ -74,7 +74,21 @@ module sbd_ram_sp #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PAD_W-1:0] rdata_pad = rdata_row[row_sel_reg];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign rdata = rdata_pad[WIDTH-1:0];
+
+      // Held read word
+      // The macros do not hold rd_out over an edge with ce_in low, so we keep
+      // the last word read and return it until the next enabled edge.
+      reg en_reg;
+      reg [WIDTH-1:0] hold_reg;
+
+      always @(posedge clk) begin
+        en_reg <= en;
+        if (en_reg) begin
+          hold_reg <= rdata_pad[WIDTH-1:0];
+        end
+      end
+
+      assign rdata = en_reg ? rdata_pad[WIDTH-1:0] : hold_reg;
     end else begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
