@@ -1,6 +1,7 @@
 // Simulation model of the ASAP7 fakeram7_256x32 macro
 // ce_in and we_in are active high. The read is registered and read-first, so
-// a write returns the old word, and the output holds while ce_in is low.
+// a write returns the old word. As in the platform model, an edge with ce_in
+// low leaves rd_out unknown, which Verilator shows as a word that changes.
 module fakeram7_256x32 (
     input  wire        clk,
     output reg  [31:0] rd_out,
@@ -18,6 +19,12 @@ module fakeram7_256x32 (
       if (we_in) begin
         mem[addr_in] <= wd_in;
       end
+    end else begin
+`ifdef VERILATOR
+      rd_out <= {rd_out[30:0], rd_out[31]} ^ 32'h9e3779b8;
+`else
+      rd_out <= {32{1'bx}};
+`endif
     end
   end
 

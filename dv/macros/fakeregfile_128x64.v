@@ -1,6 +1,8 @@
 // Simulation model of the ASAP7 fakeregfile_128x64 macro
 // All enables are active high, and a wmask_in bit of 1 lets its data bit be
-// written. The read is registered on rclk and holds while ren_in is low.
+// written. The read is registered on rclk. As in the platform model, an edge
+// with ren_in low leaves rdata_out unknown, which Verilator shows as a word
+// that changes.
 module fakeregfile_128x64 (
     input  wire        rclk,
     input  wire        wclk,
@@ -24,6 +26,12 @@ module fakeregfile_128x64 (
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+`ifdef VERILATOR
+      rdata_out <= {rdata_out[62:0], rdata_out[63]} ^ 64'h9e3779b97f4a7c14;
+`else
+      rdata_out <= {64{1'bx}};
+`endif
     end
   end
 
