@@ -583,10 +583,26 @@ RAM wrappers
 ~~~~~~~~~~~~
 
 ``sbd_ram_1r1w`` (one write port, one registered read port) and ``sbd_ram_sp``
-(one registered port) hold a behavioural array in simulation. With
-``SBD_ASAP7_MACROS`` defined they map arrays over 4,096 bits to the ASAP7
-fakeregfile and fakeram7 macros, and smaller arrays stay flops. The testbench
-has its own models of the macros for that build.
+(one registered port) hold a behavioural array in simulation. A read returns
+its word in the cycle after the enabled edge, and the word stays on the
+output while the read enable is low. The capture stream relies on this. It
+reads a buffer word at lane 0 and takes lanes 1 and 2 from the RAM output in
+the next two cycles, or later after a stall.
+
+With ``SBD_ASAP7_MACROS`` defined the wrappers map arrays over 4,096 bits to
+ASAP7 macros (``fakeram7_256x32`` for ``sbd_ram_sp``, ``fakeregfile_64x64`` or
+``fakeregfile_128x64`` for ``sbd_ram_1r1w``), and smaller arrays stay flops.
+The platform leaves the macro output unknown after any edge with the enable
+(``ce_in`` or ``ren_in``) low. The macro branch therefore registers the read
+enable and keeps the word of the last enabled read in a register of the
+wrapper, which it returns after an edge with the read disabled. The read port
+then behaves as in the flop build in every cycle. The cost is one register of
+the word width, one enable flop and a multiplexer per wrapper.
+Where the read enable is tied high (actuator tables, CFR delay lines) the
+register is never selected, but synthesis keeps it, because the macros make
+the wrapper large enough to stay a module of its own and the tied enable does
+not reach inside. The testbench has its own models of the macros for that
+build.
 
 Size parameters
 ~~~~~~~~~~~~~~~

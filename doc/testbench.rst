@@ -214,14 +214,17 @@ the closed loop. No other suite uses it, which keeps the extra cost of the
 macro build to one bench build (about 150 CPU seconds without ``ccache``
 hits) and one run of about 20 CPU seconds.
 
-The models in ``dv/macros`` follow the pins and the one-cycle registered
-read of the fakeram7 and fakeregfile macros of the ASAP7 platform, with a
-read-first order. They also hold the read word while the enable is low, and
-the RTL relies on that, because the capture stream takes two of the three
-samples of a word from the held output. The platform's Verilog model of
-``fakeram7_256x32`` instead drives X in a cycle without ``ce_in``, and the
-LEF and Liberty files of the macros give no rule for it, so the hold is an
-assumption of the macro build (README, known issues).
+The models in ``dv/macros`` follow the pins of the fakeram7 and fakeregfile
+macros of the ASAP7 platform (as in their LEF and Liberty files) and the
+one-cycle registered read of its Verilog models, in read-first order. They
+also follow the read rule of the platform. After an edge with the enable
+(``ce_in`` or ``ren_in``) low the read output is unknown, and Icarus shows it
+as X. Verilator has only two states, so there the model rotates the output
+word by one bit at each such edge and XORs it with a constant of odd parity.
+The parity of the word then flips at every disabled edge, and a design that
+reads it gets a different wrong word each time. Writes are plain, with
+``wmask_in`` applied on the fakeregfile. The platform's Verilog models OR the
+new word into the old one, which we do not copy.
 
 When ``ccache`` is installed, every build compiles through it with paths
 taken relative to the tree. A bench is built once per run, so the cache pays

@@ -255,7 +255,6 @@ in ps at both corners.
 | Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. The check does not see the options that the coverage wrapper adds, so a coverage build left from an older wrapper can be reused. |
 | Register read set up in a one-cycle reset | A transfer whose setup phase is in the last reset cycle takes its read data in that cycle, so after a reset of one cycle it returns the value that the register held before the reset, unknown at power-up (interface specification, APB). `pready` and `pslverr` are known, and `MEM_DATA` reads of the RAMs are refused there. |
 | Edge peak of the delay search | The neighbours of a peak at lag -1 or 257 are the last values that the correlator scanned, which may come from an earlier stream (they reset to zero). Such an alignment fails as specified, but whether its fraction division runs, and so the cycle of the failure, can depend on that earlier stream by 16 cycles. |
-| RAM macro output while disabled | The RTL of the macro build needs the fakeram7 and fakeregfile outputs to hold the last read word while the enable is low, because the capture stream takes two of the three samples of a word from the held output. The testbench models hold it. The ASAP7 platform's Verilog model of `fakeram7_256x32` drives X instead, and the LEF and Liberty files of the macros give no rule for it. With an X-on-disable model the capture unit bench fails its alignment, and with a no-hold model of the fakeregfile the correlator unit bench fails its check that the result read data changes only after a read. Both were run by hand on copies with changed models, which are not kept. The macro build is therefore correct only for macros that hold their output. |
 | Macro build simulated in part | `make test` runs one closed-loop case, `buffers_whole`, in the ASAP7 macro build. It checks the capture buffers and the correlator results. The actuator tables and CFR delay lines run in it too, but the captured words are compared with the DAC output of the same run, so a wrong table or delay-line word would not be seen. The case stops in correlate, so the solver matrix (three macro rows) is not reached. Other cases run in the macro build only by hand, top-level ones with `python3 dv/tests/run.py --macros` and closed-loop ones with `SBD_LOOP_MACROS=1` or the `--macros` option of their script. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
 | CFR figures from the model output | `cfr_target_figures` measures the model's DAC output, which `cfr_target` shows equal to the RTL's DAC bus in every cycle of the same record. `cfr_records_0` shows that output equal, sample for sample, to the two CFR stages of the model run alone, and the other 31 records are measured that way. The RTL output itself is not dumped for the figures. |
