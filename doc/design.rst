@@ -597,12 +597,11 @@ The platform leaves the macro output unknown after any edge with the enable
 enable and keeps the word of the last enabled read in a register of the
 wrapper, which it returns after an edge with the read disabled. The read port
 then behaves as in the flop build in every cycle. The cost is one register of
-the word width, one enable flop and a multiplexer per wrapper.
-Where the read enable is tied high (actuator tables, CFR delay lines) the
-register is never selected, but synthesis keeps it, because the macros make
-the wrapper large enough to stay a module of its own and the tied enable does
-not reach inside. The testbench has its own models of the macros for that
-build.
+the word width, one enable flop and a multiplexer per wrapper. Synthesis
+keeps them also where the read enable is tied high (actuator tables, CFR
+delay lines), because a wrapper with macros stays a module of its own and the
+tied enable does not reach inside. The testbench has its own models of the
+macros for that build.
 
 Size parameters
 ~~~~~~~~~~~~~~~
