@@ -219,10 +219,10 @@ macros of the ASAP7 platform (as in their LEF and Liberty files) and the
 one-cycle registered read of its Verilog models, in read-first order. They
 also follow the read rule of the platform. After an edge with the enable
 (``ce_in`` or ``ren_in``) low the read output is unknown, and Icarus shows it
-as X. Verilator has only two states, so there the model rotates the output
-word by one bit at each such edge and XORs it with a constant of odd parity.
-The parity of the word then flips at every disabled edge, and a design that
-reads it gets a different wrong word each time. Writes are plain, with
+as X. Verilator has only two states, so there the model returns the inverse
+of the last word read, XORed with the number of disabled edges since that
+read times an odd constant. The word then changes at every disabled edge,
+and it equals the word read at only one count of disabled edges in 2^32. Writes are plain, with
 ``wmask_in`` applied on the fakeregfile. The platform's Verilog models OR the
 new word into the old one, which we do not copy.
 

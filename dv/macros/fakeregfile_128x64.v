@@ -1,8 +1,8 @@
 // Simulation model of the ASAP7 fakeregfile_128x64 macro
 // All enables are active high, and a wmask_in bit of 1 lets its data bit be
 // written. The read is registered on rclk. As in the platform model, an edge
-// with ren_in low leaves rdata_out unknown, which Verilator shows as a word
-// that changes.
+// with ren_in low leaves rdata_out unknown, which Verilator shows as a wrong
+// word that differs at every such edge.
 module fakeregfile_128x64 (
     input  wire        rclk,
     input  wire        wclk,
@@ -16,6 +16,8 @@ module fakeregfile_128x64 (
 );
 
   reg [63:0] mem[0:127];
+  reg [63:0] read_word;
+  reg [63:0] stale_edges;
 
   always @(posedge wclk) begin
     if (wen_in) begin
@@ -25,10 +27,13 @@ module fakeregfile_128x64 (
 
   always @(posedge rclk) begin
     if (ren_in) begin
-      rdata_out <= mem[raddr_in];
+      rdata_out   <= mem[raddr_in];
+      read_word   <= mem[raddr_in];
+      stale_edges <= 64'd0;
     end else begin
 `ifdef VERILATOR
-      rdata_out <= {rdata_out[62:0], rdata_out[63]} ^ 64'h9e3779b97f4a7c14;
+      rdata_out   <= ~read_word ^ (stale_edges * 64'h9e3779b97f4a7c15);
+      stale_edges <= stale_edges + 64'd1;
 `else
       rdata_out <= {64{1'bx}};
 `endif
