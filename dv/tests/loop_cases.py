@@ -263,14 +263,12 @@ def collect(script, folder):
 
 # Model of one capture
 
-def model_capture(group, taps):
-    """Model values from the read-back buffers, alignment values and coefficients."""
-    data = decode(group["words"])
-    regs = {name: signed(group["regs"][name], 32) for name in ALIGN_REGS}
-    z, y = data["z"], data["y"]
+def model_alignment(z, y, words, ratio=ALIGN_RATIO):
+    """Model delay search on the buffers, and the fit through the alignment values read back."""
+    regs = {name: signed(words[name], 32) for name in ALIGN_REGS}
 
     R = am.xcorr(*am.envelopes(z, y))
-    _, _, d_int, mu, fail = am.peak_and_fraction(R, ALIGN_RATIO)
+    _, _, d_int, mu, fail = am.peak_and_fraction(R, ratio)
     h_float, h_round = am.farrow_coefs(mu)
     h_read = np.array([regs[f"farrow{k}"] for k in range(4)], np.int64)
     dut_int = regs["align_delay"] & 0xFF
@@ -282,13 +280,22 @@ def model_capture(group, taps):
     d_read = complex(regs["dc_i"], regs["dc_q"])
     W_read = complex(regs["recip_i"], regs["recip_q"])
     S_read = regs["recip_shift"]
+    return dict(regs=regs, fail=fail, d_int=d_int, mu=mu, h_round=h_round, h_read=h_read,
+                dut_int=dut_int, dut_mu=dut_mu, y1=y1, G=G, d=d, G_read=G_read, d_read=d_read,
+                W_read=W_read, S_read=S_read)
 
-    ytilde = am.reader(y1, d_read, W_read, S_read)
+
+def model_capture(group, taps):
+    """Model values from the read-back buffers, alignment values and coefficients."""
+    data = decode(group["words"])
+    z = data["z"]
+    m = model_alignment(z, data["y"], group["regs"])
+
+    ytilde = am.reader(m["y1"], m["d_read"], m["W_read"], m["S_read"])
     u = am.basis(ytilde, taps)
     A, b, Ee, Ez = am.accumulate(u, z, data["current"], taps=taps)
-    return dict(data=data, regs=regs, fail=fail, d_int=d_int, mu=mu, h_round=h_round,
-                h_read=h_read, dut_int=dut_int, dut_mu=dut_mu, G=G, d=d, G_read=G_read,
-                d_read=d_read, W_read=W_read, S_read=S_read, A=A, b=b, Ee=Ee, Ez=Ez)
+    m.update(data=data, A=A, b=b, Ee=Ee, Ez=Ez)
+    return m
 
 
 def check_coefficients(check, name, words, coef):
@@ -307,7 +314,7 @@ def first_difference(got, want):
     return f"{len(wrong)} differ, first {index}: got {got[index]}, want {want[index]}"
 
 
-def check_alignment(check, name, m):
+def check_alignment(check, name, m, receiver=ORX_REGISTERS + ORX_DELAY + ORX_FRAC):
     check(f"{name}/align_pass", not m["fail"], "model alignment fails" if m["fail"] else "")
     check(f"{name}/align_delay", (m["dut_int"], m["dut_mu"]) == (m["d_int"], m["mu"]),
           f"got D_int {m['dut_int']} mu {m['dut_mu']}, want {m['d_int']} {m['mu']}")
@@ -315,9 +322,8 @@ def check_alignment(check, name, m):
           f"got {m['h_read'].tolist()}, want {m['h_round'].tolist()}")
 
     delay = m["dut_int"] + m["dut_mu"] / 2 ** 16
-    expect = ORX_REGISTERS + ORX_DELAY + ORX_FRAC
-    check(f"{name}/receiver_delay", m["dut_int"] == int(expect)
-          and abs(delay - expect) <= DELAY_TOLERANCE, f"{delay:.4f} samples, set {expect:.2f}")
+    check(f"{name}/receiver_delay", m["dut_int"] == int(receiver)
+          and abs(delay - receiver) <= DELAY_TOLERANCE, f"{delay:.4f} samples, set {receiver:.2f}")
 
     error = abs(m["G_read"] - m["G"]) / abs(m["G"])
     check(f"{name}/gain", error < 2 ** -12, f"relative error 2^{math.log2(max(error, 1e-30)):.1f}")

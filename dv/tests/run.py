@@ -380,7 +380,10 @@ SUITES = {
     "loop_soak_6007": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_6007"],
     "loop_soak_1065": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_1065"],
     "loop_soak_2068": [sys.executable, "dv/tests/loop_soak.py", "--only", "soak_loop_2068"],
-    "loop_asap7_buffers": [sys.executable, "dv/tests/loop_buffers.py", "--macros"],
+    "loop_asap7_buffers": [sys.executable, "dv/tests/loop_buffers.py", "--macros", "--only",
+                           "buffers_whole"],
+    "loop_asap7_align_stop": [sys.executable, "dv/tests/loop_buffers.py", "--macros", "--only",
+                              "buffers_align_stop"],
 }
 
 # The CFR target records run as four suites of eight, one per record group of cases_cfr.py
