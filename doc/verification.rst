@@ -368,7 +368,34 @@ of the mutant table, where the row select of the macro tiling in
 receiver delay and accumulator checks fail as well. The actuator tables
 and CFR delay lines are macros on the path too, but their output is both
 the stimulus and the expected ``z``, so the case does not check them. It
-stops in correlate, so the solver matrix is not reached.
+stops in correlate, so the solver matrix is not reached. Correlate also
+reads the buffers again after a stall. When the stream is made to read a
+buffer word at every lane, so that only a stall can see a macro output
+left unknown by a disabled read, the alignment checks still pass but all
+576 entries of ``A``, all 24 of ``b`` and both ``Ee`` and ``Ez`` differ
+from the model.
+
+The case ``buffers_align_stop`` (suite ``loop_asap7_align_stop``, same
+file and same bench build) checks the alignment alone, with the stop
+placed in align. After the bench reset it writes ``CLIP_MAX`` 0xFFFF,
+``SETTLE`` 360, ``IRQ_ENABLE`` 0x1F0000 and ``SEQ_CTRL`` 0x01 (single
+mode, chain 0), and starts the engine. Every chain is driven with complex
+Gaussian noise of 5,000 rms and a valid beat in every cycle. The receiver
+sees chain 0 through the default PA, 71 samples after its DAC output
+(``orx_delay`` 65 plus the six samples of the PA and receiver registers,
+fraction zero), with the default gain, phase and DC offset and a noise of
+-75 dBFS, which is about 1 LSB rms. Once ``SEQ_STATUS`` reads align, a stop
+is written, and the engine goes idle at the end of align. Because
+``m_obs_sel`` stays at zero, the bench logs no select, and the capture
+window is placed from the start write instead (select from the cycle after
+its access phase, ``M`` one cycle later). Both buffers are then read and
+compared word by word as in ``buffers_whole``, and the alignment registers
+must equal the model's delay search and fit on those words. The model gives
+``ALIGN_DELAY`` 0x00370047 for this noise (delay 71, fraction 0x0037). The
+stop is seen by a poll, so it lands up to 16 cycles into align rather than
+at once. With the RAM wrappers returning the macro output directly after an
+edge with the read disabled, ``ALIGN_DELAY`` reads 0x0E7000D5 (delay 213)
+with ``ALIGN_FAIL``, while both buffers still read back correctly.
 
 Formal proofs
 -------------
