@@ -246,6 +246,11 @@ def verilator_build(root, folder, top, sources, optimise=None):
     return binary
 
 
+def macro_sources(root):
+    """Define and macro models that turn a unit bench into the ASAP7 macro build."""
+    return ["-DSBD_ASAP7_MACROS"] + sorted(glob.glob(os.path.join(root, "dv", "macros", "*.v")))
+
+
 def compiler_cache(root):
     """Environment for a build that compiles through ccache when it is installed.
 

@@ -10,12 +10,16 @@ import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
-BENCH = os.path.join(ROOT, "build", "capture")
-BUILD = os.path.join(ROOT, "build", "capture_edges" if "--edges" in sys.argv[1:] else "capture")
+# --macros builds the bench from the ASAP7 macro build and the macro models
+MACROS = "--macros" in sys.argv[1:]
+SUFFIX = "_asap7" if MACROS else ""
+BENCH = os.path.join(ROOT, "build", "capture" + SUFFIX)
+BUILD = os.path.join(ROOT, "build",
+                     ("capture_edges" if "--edges" in sys.argv[1:] else "capture") + SUFFIX)
 sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")]
 
 import sbd_adapt_model as model  # noqa: E402
-from run import verilator_build  # noqa: E402
+from run import macro_sources, verilator_build  # noqa: E402
 
 BEATS = 2731
 VERIFY_BEATS = 1454
@@ -49,6 +53,8 @@ def build():
     sources = [os.path.join(ROOT, "rtl", f) for f in RTL]
     sources += [os.path.join(ROOT, "dv", "checkers", "sbd_capture_checker.sv"),
                 os.path.join(HERE, "tb_sbd_capture.sv")]
+    if MACROS:
+        sources += macro_sources(ROOT)
     os.makedirs(BENCH, exist_ok=True)
     os.makedirs(BUILD, exist_ok=True)
     with open(os.path.join(BENCH, "build.lock"), "w") as lock:

@@ -11,10 +11,11 @@ import numpy as np
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 HERE = os.path.join(ROOT, "dv", "unit", "correlator")
 BUILD = os.path.join(ROOT, "build", "correlator")
+BUILD_MACROS = os.path.join(ROOT, "build", "correlator_asap7")
 sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")]
 
 import sbd_adapt_model as model  # noqa: E402
-from run import verilator_build  # noqa: E402
+from run import macro_sources, verilator_build  # noqa: E402
 
 RTL = ["sbd_ram_1r1w.v", "sbd_isqrt.v", "sbd_corr_schedule.v", "sbd_corr_tree.v",
        "sbd_corr_lane.v", "sbd_corr_basis.v", "sbd_correlator.v"]
@@ -318,21 +319,26 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--short", type=int, default=80, help="last n of the short windows")
     parser.add_argument("--no-full", action="store_true", help="skip the full 7,680-sample window")
+    parser.add_argument("--macros", action="store_true",
+                        help="build from the ASAP7 macro build with the macro models")
     args = parser.parse_args()
+    folder = BUILD_MACROS if args.macros else BUILD
 
-    os.makedirs(BUILD, exist_ok=True)
+    os.makedirs(folder, exist_ok=True)
     sources = [os.path.join(ROOT, "dv", "checkers", name) for name in CHECKERS]
     sources += [os.path.join(ROOT, "rtl", name) for name in RTL]
     sources.append(os.path.join(HERE, TOP + ".sv"))
-    binary = build(sources, BUILD)
+    if args.macros:
+        sources += macro_sources(ROOT)
+    binary = build(sources, folder)
 
     cases = make_cases(args.seed, args.short, not args.no_full)
-    stim = os.path.join(BUILD, "stim.txt")
-    out = os.path.join(BUILD, "out.txt")
+    stim = os.path.join(folder, "stim.txt")
+    out = os.path.join(folder, "out.txt")
     write_stim(stim, cases)
     result = subprocess.run([binary, "+stim=" + stim, "+out=" + out, "+verilator+seed+%d" % args.seed,
-                             "+verilator+rand+reset+2"], capture_output=True, text=True, cwd=BUILD)
-    with open(os.path.join(BUILD, "sim.log"), "w") as handle:
+                             "+verilator+rand+reset+2"], capture_output=True, text=True, cwd=folder)
+    with open(os.path.join(folder, "sim.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
 
     passed, failed = check(cases, *parse(out))

@@ -12,10 +12,11 @@ import scipy.linalg
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 HERE = os.path.join(ROOT, "dv", "unit", "solver")
 BUILD = os.path.join(ROOT, "build", "solver")
+BUILD_MACROS = os.path.join(ROOT, "build", "solver_asap7")
 sys.path[:0] = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")]
 
 import sbd_adapt_model as model  # noqa: E402
-from run import verilator_build  # noqa: E402
+from run import macro_sources, verilator_build  # noqa: E402
 
 RTL = ["sbd_rsqrt_seed.v", "sbd_rsqrt.v", "sbd_ram_1r1w.v", "sbd_solver_shift.v",
        "sbd_solver_len.v", "sbd_solver_norm.v", "sbd_solver_exp_min.v", "sbd_solver_mac.v",
@@ -405,13 +406,18 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"), help="folder of the RTL under test")
-    parser.add_argument("--build", default=BUILD, help="build folder")
+    parser.add_argument("--build", help="build folder")
+    parser.add_argument("--macros", action="store_true",
+                        help="build from the ASAP7 macro build with the macro models")
     args = parser.parse_args()
+    args.build = args.build or (BUILD_MACROS if args.macros else BUILD)
     os.makedirs(args.build, exist_ok=True)
 
     sources = [os.path.join(args.rtl, name) for name in RTL]
     sources += [os.path.join(ROOT, "dv", "checkers", "sbd_solver_checker.sv"),
                 os.path.join(HERE, "tb_sbd_solver.sv")]
+    if args.macros:
+        sources += macro_sources(ROOT)
     cases = make_cases(args.seed)
     stim = os.path.join(args.build, "stim.txt")
     log = os.path.join(args.build, "results.txt")
