@@ -207,12 +207,21 @@ seconds in the coverage build.
 A closed-loop suite run with ``--macros`` (or with ``SBD_LOOP_MACROS=1`` in
 its environment) builds ``tb_loop`` from ``rtl/sbd_asap7.f`` and the macro
 models in ``dv/macros`` instead, in ``build/loop_asap7``, with its cases below
-``build/loop_asap7/cases``. The suite ``loop_asap7_buffers`` of ``make test``
-runs the case ``buffers_whole`` (verification plan, Adaptation cases) in this
+``build/loop_asap7/cases``. The suites ``loop_asap7_buffers`` and
+``loop_asap7_align_stop`` of ``make test`` run the cases ``buffers_whole``
+and ``buffers_align_stop`` (verification plan, Adaptation cases) in this
 build, so the tiling of the capture buffers into RAM macros is simulated in
-the closed loop. No other suite uses it, which keeps the extra cost of the
-macro build to one bench build (about 150 CPU seconds without ``ccache``
-hits) and one run of about 20 CPU seconds.
+the closed loop. They share one bench build (about 150 CPU seconds without
+``ccache`` hits) and run for about 20 and 6 CPU seconds.
+
+The unit benches of the capture unit, the correlator and the solver take
+``--macros`` as well. They are then built with ``SBD_ASAP7_MACROS`` defined
+and the models in ``dv/macros`` added, in ``build/capture_asap7``,
+``build/correlator_asap7`` and ``build/solver_asap7``. The suites
+``unit_capture_asap7``, ``unit_capture_edges_asap7`` and
+``unit_correlator_asap7`` of ``make test`` run the first two this way, and
+the solver bench in the macro build is run by hand. The table generator
+holds no RAM wrapper, so it has no macro build.
 
 The models in ``dv/macros`` follow the pins of the fakeram7 and fakeregfile
 macros of the ASAP7 platform (as in their LEF and Liberty files) and the
@@ -222,9 +231,10 @@ also follow the read rule of the platform. After an edge with the enable
 as X. Verilator has only two states, so there the model returns the inverse
 of the last word read, XORed with the number of disabled edges since that
 read times an odd constant. The word then changes at every disabled edge,
-and it equals the word read at only one count of disabled edges in 2^32. Writes are plain, with
-``wmask_in`` applied on the fakeregfile. The platform's Verilog models OR the
-new word into the old one, which we do not copy.
+and it equals the word read at only one count of disabled edges in 2^32.
+Writes are plain, with ``wmask_in`` applied on the fakeregfile. The
+platform's Verilog models OR the new word into the old one, which we do not
+copy.
 
 When ``ccache`` is installed, every build compiles through it with paths
 taken relative to the tree. A bench is built once per run, so the cache pays
