@@ -299,6 +299,14 @@ adaptation model and each a suite of ``make test``:
        and only required to be no worse than that of the first solve. The
        refinement step length is the known failing check ``step_budget``
 
+The suites ``unit_capture_asap7``, ``unit_capture_edges_asap7`` and
+``unit_correlator_asap7`` run the first three benches again in the ASAP7
+macro build, with the macro models that leave the read word unknown after
+an edge with the enable low (testbench description). They hold the capture
+buffers and the correlator result rows in macros, so they show that the
+stream and the result readback take no word from a macro after such an
+edge.
+
 The capture rules and delays of ``unit_capture_edges`` are described with
 the capture window edges below.
 
