@@ -145,9 +145,10 @@ module sbd_act_lane #(
       end
 
       sbd_ram_1r1w #(
-          .DEPTH (1 << ADDR_W),
-          .WIDTH (WORD_W),
-          .ADDR_W(ADDR_W)
+          .DEPTH      (1 << ADDR_W),
+          .WIDTH      (WORD_W),
+          .ADDR_W     (ADDR_W),
+          .READ_ALWAYS(1)
       ) u_table (
           .clk    (clk),
           .wr_en  (tbl_wr_en[table_num]),

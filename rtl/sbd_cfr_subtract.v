@@ -41,9 +41,10 @@ module sbd_cfr_subtract #(
   reg  [BEAT_W-1:0] delay2_reg;
 
   sbd_ram_1r1w #(
-      .DEPTH (DELAY_DEPTH),
-      .WIDTH (BEAT_W),
-      .ADDR_W(DELAY_ADDR_W)
+      .DEPTH      (DELAY_DEPTH),
+      .WIDTH      (BEAT_W),
+      .ADDR_W     (DELAY_ADDR_W),
+      .READ_ALWAYS(1)
   ) u_delay (
       .clk    (clk),
       .wr_en  (1'b1),

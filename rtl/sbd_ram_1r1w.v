@@ -1,8 +1,9 @@
 // One write port, one registered read port
 module sbd_ram_1r1w #(
-    parameter DEPTH  = 128,
-    parameter WIDTH  = 64,
-    parameter ADDR_W = 7
+    parameter DEPTH       = 128,
+    parameter WIDTH       = 64,
+    parameter ADDR_W      = 7,
+    parameter READ_ALWAYS = 0
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -101,18 +102,23 @@ module sbd_ram_1r1w #(
 
       // Held read word
       // The macros do not hold rdata_out over an edge with ren_in low, so we
-      // keep the last word read and return it until the next enabled edge.
-      reg rd_en_reg;
-      reg [WIDTH-1:0] hold_reg;
+      // keep the last word read and return it until the next enabled edge. A
+      // parent that ties rd_en high sets READ_ALWAYS and saves the register.
+      if (READ_ALWAYS) begin : g_direct
+        assign rd_data = rd_data_pad[WIDTH-1:0];
+      end else begin : g_hold
+        reg rd_en_reg;
+        reg [WIDTH-1:0] hold_reg;
 
-      always @(posedge clk) begin
-        rd_en_reg <= rd_en;
-        if (rd_en_reg) begin
-          hold_reg <= rd_data_pad[WIDTH-1:0];
+        always @(posedge clk) begin
+          rd_en_reg <= rd_en;
+          if (rd_en_reg) begin
+            hold_reg <= rd_data_pad[WIDTH-1:0];
+          end
         end
-      end
 
-      assign rd_data = rd_en_reg ? rd_data_pad[WIDTH-1:0] : hold_reg;
+        assign rd_data = rd_en_reg ? rd_data_pad[WIDTH-1:0] : hold_reg;
+      end
     end else begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_reg;
