@@ -325,6 +325,10 @@ def check_alignment(check, name, m, receiver=ORX_REGISTERS + ORX_DELAY + ORX_FRA
     check(f"{name}/receiver_delay", m["dut_int"] == int(receiver)
           and abs(delay - receiver) <= DELAY_TOLERANCE, f"{delay:.4f} samples, set {receiver:.2f}")
 
+    # A failed model alignment leaves no fit to compare with
+    if m["G"] == 0:
+        check(f"{name}/gain", False, "the model fit has no gain")
+        return
     error = abs(m["G_read"] - m["G"]) / abs(m["G"])
     check(f"{name}/gain", error < 2 ** -12, f"relative error 2^{math.log2(max(error, 1e-30)):.1f}")
     d_error = max(abs(m["d_read"].real - m["d"].real), abs(m["d_read"].imag - m["d"].imag))
