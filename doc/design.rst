@@ -596,12 +596,13 @@ The platform leaves the macro output unknown after any edge with the enable
 (``ce_in`` or ``ren_in``) low. The macro branch therefore registers the read
 enable and keeps the word of the last enabled read in a register of the
 wrapper, which it returns after an edge with the read disabled. The read port
-then behaves as in the flop build in every cycle. The cost is one register of
-the word width, one enable flop and a multiplexer per wrapper. Synthesis
-keeps them also where the read enable is tied high (actuator tables, CFR
-delay lines), because a wrapper with macros stays a module of its own and the
-tied enable does not reach inside. The testbench has its own models of the
-macros for that build.
+then returns the word of the flop build in every cycle, once the read enable
+is known. The cost is one register of the word width, one enable flop and a
+multiplexer per wrapper. The actuator tables and the CFR delay lines tie the
+read enable of their ``sbd_ram_1r1w`` high and set its parameter
+``READ_ALWAYS``, which leaves these out. A wrapper with macros stays a module
+of its own in synthesis, so the tied enable alone would not remove them. The
+testbench has its own models of the macros for that build.
 
 Size parameters
 ~~~~~~~~~~~~~~~
