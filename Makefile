@@ -213,6 +213,9 @@ PNR_UTIL.corr_rotate     = 12
 PNR_UTIL.top_glue        = 6
 PNR_UTIL.solver_route    = 12
 PNR_UTIL.engine_select   = 7
+# Hold repair aims this far (ps) above zero where the routed clock of many
+# macros leaves the hold of their inputs short of the repair done at CTS
+PNR_HOLD_MARGIN.ram_sp   = 30
 PNR_UNITS      ?= $(PNR_ALL)
 # PNR_STEP=synth stops a unit after synthesis, to size it before layout
 PNR_STEP       ?= finish
@@ -231,6 +234,7 @@ pnr-unit:
 	rm -f $(PNR_DIR)/$(UNIT)/flow.status
 	$(MAKE) -C $(PNR_DIR)/$(UNIT) $(ORFS_ARGS) SBD_STAGE=layout SBD_TOP=$(word 1,$(PNR_UNIT.$(UNIT))) \
 	  SBD_PARAMS="$(wordlist 2,100,$(PNR_UNIT.$(UNIT)))" $(if $(PNR_UTIL.$(UNIT)),CORE_UTILIZATION=$(PNR_UTIL.$(UNIT))) \
+	  $(if $(PNR_HOLD_MARGIN.$(UNIT)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN.$(UNIT))) \
 	  $(PNR_STEP) > $(PNR_DIR)/$(UNIT)/flow.txt 2>&1; \
 	  echo $$? > $(PNR_DIR)/$(UNIT)/flow.status
 
