@@ -200,7 +200,9 @@ def check_fit(name, res, zi, zq, yi, yq, window):
     inv_hw = complex(*res["w"]) / 2.0 ** res["s"]
     check(f"{name}/gain", abs(g_hw - G) < TOL * abs(G), f"{g_hw} vs {G}")
     check(f"{name}/dc", abs(d_hw - d) <= max(TOL * abs(d), 1.0), f"{d_hw} vs {d}")
-    check(f"{name}/recip", abs(inv_hw - 1 / G) < TOL / abs(G), f"{inv_hw} vs {1 / G}")
+    # A zero model gain has no reciprocal, and its gain check has already failed
+    if G != 0:
+        check(f"{name}/recip", abs(inv_hw - 1 / G) < TOL / abs(G), f"{inv_hw} vs {1 / G}")
     big = max(abs(res["w"][0]), abs(res["w"][1]))
     check(f"{name}/recip_range", (1 << 15) <= big < (1 << 16), f"W={res['w']}")
     return y1i, y1q, n_range
