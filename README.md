@@ -198,7 +198,11 @@ by its start and end ports.
 | `cfr_subtract` | 4,189 | +888.0 | -22.8 | hold at the delay-line macro input (`s_data`) |
 
 The layouts below are made with these budgets at the present RTL. Slack is
-in ps at both corners.
+in ps at both corners. Hold repair aims at zero slack, except in `ram_sp`,
+where it aims at 30 ps (`PNR_HOLD_MARGIN` in the Makefile), because the
+routed clock of its 33 macros arrives later than the clock of its flops and
+its routed hold at the fast corner otherwise ended at -10.8 ps on a
+write-data input of a macro.
 
 | Unit | Top | Size | Cells | Macros | Area (um2) | Unrouted nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -207,7 +211,7 @@ in ps at both corners.
 | `chain_input` | `sbd_chain_input` | full | 833 | 0 | 131 | 0 | 0 | +1,184.6 | +64.7 | +1,380.8 | +42.8 | pass |
 | `divider` | `sbd_divider` | full | 1,297 | 0 | 152 | 0 | 0 | +1,080.7 | +40.8 | +1,320.6 | +30.1 | pass |
 | `act_history` | `sbd_act_history` | full | 2,268 | 0 | 515 | 0 | 0 | +1,348.2 | +4.2 | +1,449.3 | +12.7 | pass |
-| `ram_sp` | `sbd_ram_sp` | `DEPTH` 2731 `WIDTH` 96 `ADDR_W` 12 | 4,550 | 33 | 11,950 | 0 | 0 | +557.1 | +56.3 | +1,028.9 | +19.4 | pass |
+| `ram_sp` | `sbd_ram_sp` | `DEPTH` 2731 `WIDTH` 96 `ADDR_W` 12 | 5,542 | 33 | 12,050 | 0 | 0 | +440.3 | +103.1 | +883.4 | +25.5 | pass |
 | `cfr_subtract` | `sbd_cfr_subtract` | `GENS` 2 | 5,657 | 2 | 1,245 | 0 | 0 | +830.1 | +37.6 | +1,203.4 | -1.6 | FAIL |
 | `cfr_alpha` | `sbd_cfr_alpha` | full | 5,365 | 0 | 621 | 0 | 0 | +43.9 | +18.9 | +815.2 | +23.7 | pass |
 | `corr_steady` | `sbd_corr_steady` | full | 5,784 | 0 | 760 | 0 | 0 | +403.1 | +66.0 | +1,020.9 | +39.5 | pass |
