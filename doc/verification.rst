@@ -376,12 +376,10 @@ of the mutant table, where the row select of the macro tiling in
 receiver delay and accumulator checks fail as well. The actuator tables
 and CFR delay lines are macros on the path too, but their output is both
 the stimulus and the expected ``z``, so the case does not check them. It
-stops in correlate, so the solver matrix is not reached. Correlate also
-reads the buffers again after a stall. When the stream is made to read a
-buffer word at every lane, so that only a stall can see a macro output
-left unknown by a disabled read, the alignment checks still pass but all
-576 entries of ``A``, all 24 of ``b`` and both ``Ee`` and ``Ez`` differ
-from the model.
+stops in correlate, so the solver matrix is not reached. Correlate reads
+the buffers through stalls of the stream, so a word taken from a macro
+after an edge with its read disabled shows in the accumulators even where
+the alignment is right.
 
 The case ``buffers_align_stop`` (suite ``loop_asap7_align_stop``, same
 file and same bench build) checks the alignment alone, with the stop
@@ -401,9 +399,8 @@ compared word by word as in ``buffers_whole``, and the alignment registers
 must equal the model's delay search and fit on those words. The model gives
 ``ALIGN_DELAY`` 0x00370047 for this noise (delay 71, fraction 0x0037). The
 stop is seen by a poll, so it lands up to 16 cycles into align rather than
-at once. With the RAM wrappers returning the macro output directly after an
-edge with the read disabled, ``ALIGN_DELAY`` reads 0x0E7000D5 (delay 213)
-with ``ALIGN_FAIL``, while both buffers still read back correctly.
+at once. Align does not stall the stream, so this case sees the lanes
+that the stream takes from a held word, and ``buffers_whole`` the stalls.
 
 Formal proofs
 -------------
