@@ -119,13 +119,13 @@ OpenROAD flow and run outside CI.
 | One iteration in the closed loop | 250,000 cycles or less | 233,502 cycles at most | `make test` (`loop_adapt`) |
 | RTL line and branch coverage | 90 % | 99.3 % lines, 99.1 % branches, 51 of 51 cover points | `make test COVERAGE=1` |
 | Mutants | 30 rows, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived, and the 2 rows chosen by hand killed | `make mutants` |
-| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 32 min on 8 cores (lint 0:16, elab 0:18, budget-check 0:24, formal 1:00, mutants 4:33, test 25:50, 184.9 CPU minutes in the test step), every case once, 227 passed and 1 known failure. This machine ran the unchanged steps 30 to 60 % slower than the one of the earlier 21-minute run (lint 0:12, elab 0:13, budget-check 0:15, test 121.2 CPU minutes), and `loop_adapt` took 973 CPU seconds against about 660. Not run on 2 cores with the present tree; an earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
+| CI run (`.ci/run`) on a clean clone with an empty HOME | about 30 minutes on 8 cores, under 100 on 2 | 28 min on 8 cores (lint 0:17, elab 0:14, budget-check 0:22, formal 0:59, mutants 4:20, test 21:37, 139.2 CPU minutes in the test step), every case once, 231 passed and 1 known failure, with a whole-block synthesis running beside it on two cores. Not run on 2 cores with the present tree; an earlier tree took 78 min pinned to 2 cores with 130.5 CPU minutes in the test step | `.ci/run` |
 | Formal proofs | every proof passes | 5 of 5, four by k-induction and the CFR allocation checks unbounded by PDR (depths in the verification plan) | `make -j formal` |
 | Random soak, four top-level and four closed-loop seeds | no mismatch, no hang | no mismatch, every iteration back to idle within its bound | `make test` (`soak_*`, `loop_soak_*`) |
-| Whole block, ASAP7, 327.68 MHz, before placement, setup | no negative setup slack at either corner | +45.5 ps at the slow corner (from `rst_n` through the register block, the engine registers, the sequencer, the engine select and the correlator schedule into a correlator lane file), +1,139.3 ps at the fast corner, 3,924,282 cells, 537,503 um2 with 184 macros, with every layout unit kept as a module | `make synth-full` |
+| Whole block, ASAP7, 327.68 MHz, before placement, setup | no negative setup slack at either corner | +45.5 ps at the slow corner (from `rst_n` through the register block, the engine registers, the sequencer, the engine select and the correlator schedule into a correlator lane file), +1,139.3 ps at the fast corner, 3,924,691 cells, 537,643 um2 with 184 macros, with every layout unit kept as a module | `make synth-full` |
 | Same, hold | no negative hold slack at either corner | +32.6 ps at the slow corner, -1.5 ps at the fast corner at the write-data inputs of the CFR delay-line macros, before hold repair | `make synth-full` |
 | One chain alone, same run, with the unit budgets at its ports | no negative slack | setup -413.1 ps at the slow corner and -195.9 ps at the fast corner on paths that cross the chain from port to port (`pulse_addr` to `pulse_rd_data`), which the half-cycle point leaves no time, hold +5.9 and -1.5 ps (the same macro inputs), 675,910 cells, 90,171 um2 with 28 macros | `make synth-full` |
-| Adaptation engine alone, same run, with the unit budgets at its ports | no negative slack | setup -1,092.4 ps at the slow corner and -521.3 ps at the fast corner (from the engine register address `access_addr` through the sequencer to its `shadow_drop` output, port to port), hold +5.9 and +4.5 ps, 1,204,305 cells, 174,741 um2 with 72 macros | `make synth-full` |
+| Adaptation engine alone, same run, with the unit budgets at its ports | no negative slack | setup -1,092.4 ps at the slow corner and -521.3 ps at the fast corner (from the engine register address `access_addr` through the sequencer to its `shadow_drop` output, port to port), hold +5.9 and +4.5 ps, 1,204,714 cells, 174,881 um2 with 72 macros | `make synth-full` |
 | Solver, ASAP7, slow corner, before placement | no negative setup slack | worst setup slack +1,047 ps, hold +29 ps at the fast corner, 229,202 cells, with the earlier budgets of 900 ps on every port; not run again | `make synth SYN_TOP=sbd_solver` |
 | Layout units before placement | no negative setup or hold slack at either corner | 30 of 60 units pass (table in Layout). 21 min for all 60 with three units side by side and a layout and a whole-block synthesis running beside them, 3.5 min to time the netlists again after an SDC change | `make -j3 pnr-check` |
 | Layout unit by unit at 327.68 MHz | routed, no DRC, no negative setup or hold slack at either corner | 30 units laid out with the composed budgets at the present RTL, 28 pass (table in Layout); `cfr_subtract` ends at -1.6 ps of hold at the fast corner and `pass_sum` at -0.3 ps at the slow corner after hold repair; 30 units miss the budgets before placement, and `solver_update`, which meets them, is not laid out | `make pnr` |
