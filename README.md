@@ -259,6 +259,6 @@ write-data input of a macro.
 | Test rebuilds | The test runner rebuilds a testbench only when a source is newer than its binary, so an RTL edit made while a build runs can be missed. CI builds from a clean clone. The check does not see the options that the coverage wrapper adds, so a coverage build left from an older wrapper can be reused. |
 | Register read set up in a one-cycle reset | A transfer whose setup phase is in the last reset cycle takes its read data in that cycle, so after a reset of one cycle it returns the value that the register held before the reset, unknown at power-up (interface specification, APB). `pready` and `pslverr` are known, and `MEM_DATA` reads of the RAMs are refused there. |
 | Edge peak of the delay search | The neighbours of a peak at lag -1 or 257 are the last values that the correlator scanned, which may come from an earlier stream (they reset to zero). Such an alignment fails as specified, but whether its fraction division runs, and so the cycle of the failure, can depend on that earlier stream by 16 cycles. |
-| Macro build simulated in part | `make test` runs four suites in the ASAP7 macro build: the closed-loop cases `buffers_whole` and `buffers_align_stop`, which check the capture buffers, the alignment and (in the first) the accumulators against the model, and the unit benches of the capture unit and the correlator. The actuator tables, CFR delay lines and solver matrix are macros there too, but no suite of `make test` checks them in that build: the closed-loop cases compare the captured words with the DAC output of the same run and stop before the solver. The other top-level and closed-loop cases run in the macro build only by hand (`python3 dv/tests/run.py --macros`, `SBD_LOOP_MACROS=1` or the `--macros` option of a script, and `--macros` of the solver bench). The Icarus reset check from X runs only in the default build, so the X that the macro models give after a disabled edge is seen by no suite. |
+| Macro build simulated in part | `make test` runs five suites in the ASAP7 macro build: the closed-loop cases `buffers_whole` and `buffers_align_stop`, which check the capture buffers, the alignment and (in the first) the accumulators against the model, and the unit benches of the capture unit (two runs) and the correlator. The actuator tables, CFR delay lines and solver matrix are macros there too, but no suite of `make test` checks them in that build: the closed-loop cases compare the captured words with the DAC output of the same run and stop before the solver. The other top-level and closed-loop cases run in the macro build only by hand (`python3 dv/tests/run.py --macros`, `SBD_LOOP_MACROS=1` or the `--macros` option of a script, and `--macros` of the solver bench). The Icarus reset check from X runs only in the default build, so the X that the macro models give after a disabled edge is seen by no suite. |
 | Actuator tables cannot be read back | The table RAMs have one read port, which the datapath uses on every cycle. |
 | CFR figures from the model output | `cfr_target_figures` measures the model's DAC output, which `cfr_target` shows equal to the RTL's DAC bus in every cycle of the same record. `cfr_records_0` shows that output equal, sample for sample, to the two CFR stages of the model run alone, and the other 31 records are measured that way. The RTL output itself is not dumped for the figures. |
