@@ -435,13 +435,14 @@ def check_keep(groups, check, folder):
     # The fit of the failed capture differs, so a published fit would have shown
     y1 = lc.am.farrow(y, d_int, lc.am.farrow_coefs(mu)[1])
     model_gain, _ = lc.am.gain_dc(z, y1)
-    check("first/gain_read", read_gain(first) != 0, "the first capture published no gain")
-    if read_gain(first) == 0:
+    first_gain = read_gain(first)
+    check("first/gain_read", first_gain != 0, f"G {first_gain:.4f} read after the first capture")
+    if first_gain == 0:
         return
-    ratio = abs(model_gain) / abs(read_gain(first))
+    ratio = abs(model_gain) / abs(first_gain)
     check("failed/fit_differs", abs(ratio - 0.5) < 0.05,
           f"|G| of the failed capture {ratio:.3f} of the first")
-    ratio = abs(read_gain(again)) / abs(read_gain(first))
+    ratio = abs(read_gain(again)) / abs(first_gain)
     check("again/published", abs(ratio - 0.5) < 0.05, f"|G| {ratio:.3f} of the first")
 
 
